@@ -1,0 +1,12 @@
+// Segmented bus beat with beat-level ready and per-start metadata.
+interface cal_seg_bus_if;
+  import cal_pkg::*;
+
+  cal_seg_t  [SEGS-1:0] seg;
+  cal_meta_t [SEGS-1:0] meta;
+  logic                 ready;
+
+  modport src(output seg, output meta, input ready);
+  modport snk(input seg, input meta, output ready);
+  modport mon(input seg, input meta, input ready);
+endinterface
