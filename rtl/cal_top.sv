@@ -70,14 +70,14 @@ module cal_top
   cal_seg_bus_if punt_bus ();
   cal_dbuf_wr_if dbuf_wr ();
   cal_dbuf_rd_if dbuf_rd ();
-  cal_desc_if desc ();
+  cal_desc_if descriptors ();
   cal_lookup_if lookup0 ();
   cal_lookup_if lookup1 ();
   cal_result_if result ();
   cal_ilm_wr_if ilm_wr0 ();
   cal_ilm_wr_if ilm_wr1 ();
   cal_epoch_if epoch ();
-  cal_cmd_if cmd ();
+  cal_cmd_if commands ();
   cal_cfg_if cfg ();
   cal_event_if events ();
   cal_stat_if stat ();
@@ -152,7 +152,7 @@ module cal_top
       .in_bus (in_bus.mon),
       .cfg    (cfg.user),
       .dbuf_wr(dbuf_wr.src),
-      .desc   (desc.src),
+      .desc   (descriptors.src),
       .epoch  (epoch.ing),
       .events (events.ing)
   );
@@ -169,7 +169,7 @@ module cal_top
   ) u_sched (
       .clk    (clk),
       .rst    (rst),
-      .desc   (desc.snk),
+      .desc   (descriptors.snk),
       .lookup0(lookup0.pipe),
       .lookup1(lookup1.pipe),
       .result (result.src),
@@ -199,7 +199,7 @@ module cal_top
   ) u_engine (
       .clk  (clk),
       .rst  (rst),
-      .cmd  (cmd.eng),
+      .cmd  (commands.eng),
       .wr0  (ilm_wr0.eng),
       .wr1  (ilm_wr1.eng),
       .epoch(epoch.eng)
@@ -232,7 +232,7 @@ module cal_top
       .rst     (rst),
       .axi     (axi.slv),
       .cfg     (cfg.regs),
-      .cmd     (cmd.regs),
+      .cmd     (commands.regs),
       .stat    (stat.regs),
       .seq_next(epoch.seq_next),
       .irq     (irq)

@@ -4,7 +4,7 @@ interface cal_dbuf_wr_if;
 
   logic                       valid;
   cal_dseg_t [SEGS-1:0]       seg;
-  logic [DBUF_LEVEL_W-1:0]    free;    // beats free, counted after this cycle's read
+  logic [DBUF_LEVEL_W-1:0]    free;    // beats free, registered, this cycle's pop not counted
 
   modport src(output valid, output seg, input free);
   modport snk(input valid, input seg, output free);

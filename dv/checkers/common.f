@@ -1,0 +1,3 @@
+dv/checkers/cal_fifo_chk.sv
+dv/checkers/cal_fifo_ram_chk.sv
+dv/checkers/cal_common_bind.sv

@@ -1,0 +1,2 @@
+dv/models/fakeram7_2048x39.sv
+dv/models/fakeregfile_128x64.sv

@@ -1,0 +1,87 @@
+// Single-port RAM, tiled from fakeram7_2048x39 macros above 4,096 bits.
+module cal_sram_sp #(
+    parameter int unsigned DEPTH = 2048,
+    parameter int unsigned WIDTH = 39
+) (
+    input  logic                     clk,
+    input  logic                     en,
+    input  logic                     we,
+    input  logic [$clog2(DEPTH)-1:0] addr,
+    input  logic [        WIDTH-1:0] wdata,
+    output logic [        WIDTH-1:0] rdata
+);
+
+  localparam int unsigned ADDR_W = $clog2(DEPTH);
+  localparam int unsigned FLOP_MAX_BITS = 4096;
+  localparam int unsigned MACRO_DEPTH = 2048;
+  localparam int unsigned MACRO_WIDTH = 39;
+  localparam int unsigned MACRO_ADDR_W = 11;
+
+  if (DEPTH * WIDTH <= FLOP_MAX_BITS) begin : g_flops
+
+    logic [WIDTH-1:0] store[DEPTH];
+
+    always_ff @(posedge clk) begin
+      if (en && we) begin
+        store[addr] <= wdata;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (en && !we) begin
+        rdata <= store[addr];
+      end
+    end
+
+  end else begin : g_macros
+
+    localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+    localparam int unsigned COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+    localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int unsigned PAD_W = COLS * MACRO_WIDTH;
+    localparam int unsigned LOW_W = (ADDR_W < MACRO_ADDR_W) ? ADDR_W : MACRO_ADDR_W;
+
+    logic [MACRO_ADDR_W-1:0] macro_addr;
+    logic [ROW_W-1:0] row;
+    logic [ROW_W-1:0] read_row;
+    logic [PAD_W-1:0] wdata_padded;
+    logic [PAD_W-1:0] row_rdata[ROWS];
+
+    assign macro_addr   = MACRO_ADDR_W'(addr[LOW_W-1:0]);
+    assign wdata_padded = PAD_W'(wdata);
+
+    if (ROWS > 1) begin : g_row_select
+      assign row = addr[ADDR_W-1:MACRO_ADDR_W];
+    end else begin : g_one_row
+      assign row = '0;
+    end
+
+    // Row of the last read picks the output
+    always_ff @(posedge clk) begin
+      if (en && !we) begin
+        read_row <= row;
+      end
+    end
+
+    for (genvar r = 0; r < ROWS; r++) begin : g_row
+      logic row_en;
+
+      assign row_en = en && (row == ROW_W'(r));
+
+      for (genvar c = 0; c < COLS; c++) begin : g_col
+        fakeram7_2048x39 u_macro (
+            .clk    (clk),
+            .ce_in  (row_en),
+            .we_in  (we),
+            .addr_in(macro_addr),
+            .wd_in  (wdata_padded[c*MACRO_WIDTH+:MACRO_WIDTH]),
+            .rd_out (row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+        );
+      end
+    end
+
+    assign rdata = row_rdata[read_row][WIDTH-1:0];
+
+  end
+
+endmodule

@@ -1,0 +1,4 @@
+rtl/common/cal_fifo.sv
+rtl/common/cal_fifo_ram.sv
+rtl/common/cal_sram_sp.sv
+rtl/common/cal_rf_2p.sv
