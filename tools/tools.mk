@@ -1,0 +1,19 @@
+# SIMULATOR
+SIM := poppy
+
+# $(call SIM_BUILD,SOURCES,TOP)
+SIM_BUILD = $(SIM) sim --lint-only $(1) --top $(2)
+
+# $(call SIM_RUN,SOURCES,TOP,SEED,DUT,STATUS_FILE)
+# The DUT starts from random two-state values drawn from the same seed.
+SIM_RUN = $(SIM) sim $(1) --top $(2) --seed $(3) --two-state=random:$(3) --two-state-module $(4) --status $(5) --status-ended
+
+# First word of the status file when the sources did not build
+SIM_REFUSED := refused
+
+# SYNTHESIS LINT
+SYNTH := gatesyn
+SYNTH_LINT := tools/elab
+
+# VERSIONS
+TOOL_VERSIONS = $(SIM) --version; $(SYNTH) --version
