@@ -1,0 +1,2 @@
+// The macro models are for simulation only and are not part of the shipped build
+--suppress-warnings dv/models/*
