@@ -1,0 +1,44 @@
+// AXI4-Lite master side of the register port.
+interface cal_tb_axi_if (
+    input logic clk,
+    input logic rst
+);
+  logic        awvalid;
+  logic        awready;
+  logic [11:0] awaddr;
+  logic [2:0]  awprot;
+  logic        wvalid;
+  logic        wready;
+  logic [31:0] wdata;
+  logic [3:0]  wstrb;
+  logic        bvalid;
+  logic        bready;
+  logic [1:0]  bresp;
+  logic        arvalid;
+  logic        arready;
+  logic [11:0] araddr;
+  logic [2:0]  arprot;
+  logic        rvalid;
+  logic        rready;
+  logic [31:0] rdata;
+  logic [1:0]  rresp;
+
+  clocking master_cb @(posedge clk);
+    default input #1step output #1;
+    output awvalid, awaddr, awprot, wvalid, wdata, wstrb, bready, arvalid, araddr, arprot, rready;
+    input awready, wready, bvalid, bresp, arready, rvalid, rdata, rresp, rst;
+  endclocking
+
+  // SLAVE HOLDS RESPONSES
+  a_b_hold: assert property (@(posedge clk) disable iff (rst)
+    (bvalid && !bready) |=> bvalid && $stable(bresp))
+  else $error("AXI write response dropped or changed before bready");
+
+  a_r_hold: assert property (@(posedge clk) disable iff (rst)
+    (rvalid && !rready) |=> rvalid && $stable(rdata) && $stable(rresp))
+  else $error("AXI read response dropped or changed before rready");
+
+  // NO READY IN RESET
+  a_reset_ready: assert property (@(posedge clk) rst && $past(rst) |-> !awready && !wready && !arready)
+  else $error("AXI ready asserted during reset");
+endinterface
