@@ -24,8 +24,8 @@ parameter                 default   meaning
 ``ILM_ENTRIES``           65,536    ILM entries, a power of two from 4,096 to 65,536
 ========================  ========  =====================================================
 
-While ``rst`` is high no port accepts a transfer. Input beats are ignored, both outputs show no valid
-segment, and the AXI ready signals are low. A frame in flight on an output when reset arrives is cut
+While ``rst`` is high no port accepts a transfer. Input beats are ignored, and from the first clock
+edge with ``rst`` high both outputs show no valid segment and the AXI ready signals are low. A frame in flight on an output when reset arrives is cut
 without an end, so a receiver must share the block's reset. The first access and the first input beat
 after ``rst`` falls are served normally. After reset the ILM is cleared by a sweep (see `Clear sweep`_),
 every counter is zero and every register holds its reset value.
@@ -69,14 +69,22 @@ segments up to the one with ``end``, whose ``empty`` gives the unused bytes at i
 Invalid segments and idle beats may appear anywhere, inside a frame too. At most two segments of a
 beat carry ``start``. Frames on all three buses exclude the FCS, which the receive MAC checks and
 strips and the egress MAC generates. A frame is at least 33 bytes, so it spans at least two segments.
-``error`` on any segment of a frame marks a MAC error on that frame. ``port`` is taken from the start
-segment.
+``error`` on any segment of a frame marks a MAC error on that frame. ``port`` is meaningful on the
+start segment only, and the outputs carry the frame's source port there.
+
+Output frames can be shorter than 33 bytes after a pop (29 bytes at least), and such a frame may
+start and end in one segment.
+
+Throughput figures count each frame's bus length plus 20 bytes of preamble and gap. This is stricter
+than the wire, which also carries the 4-byte FCS, so 400 Gb/s of 64-byte frames is 595.2 M frames/s.
 
 The input has no ready, because a MAC cannot be stopped. The two outputs follow the same rules as the
 input and add a beat-level ready: a beat is transferred in a cycle in which ready is high, and while
-ready is low the output holds the same beat. On the outputs a frame's segments are consecutive valid
-segments, ``error`` is set on the end segment of a frame that leaves with an error, and ``empty`` is
-zero except on end segments.
+ready is low a beat with any valid segment is held unchanged. On the outputs a frame's segments are
+consecutive valid segments, ``error`` is set only on the end segment of a frame that had a MAC error
+or was aborted, and ``empty`` is zero except on end segments. An aborted frame leaves with the bytes
+it received, edited as usual. Metadata fields are zero except on start segments, and ``out_ttl`` is zero when
+``out_ttl_valid`` is clear.
 
 Main output frames carry ``out_nh`` on their start segment. ``out_ttl_valid`` is set on the start
 segment of a frame whose bottom label was popped in uniform mode, and ``out_ttl`` then holds the TTL
@@ -91,21 +99,24 @@ The block checks what the MACs promise and handles a violation as follows.
 =====================================================  =========================================================
 violation                                              handling
 =====================================================  =========================================================
-valid segment without ``start`` outside a frame        discarded, with every following segment up to the next
-                                                       start (hunting), counted as one contract event
-``error`` on a segment outside a frame                 discarded as above
-third or later ``start`` in one beat                   that frame is refused whole as CONTRACT, takes no number
+valid segment without ``start`` outside a frame        discarded with every following segment up to the next
+(with or without ``error``)                            start (hunting), counted as one contract event
+third or later ``start`` in one beat                   that frame is refused whole as CONTRACT and takes no
+                                                       number; its remaining segments are discarded
 frame that ends in its start segment                   refused whole as CONTRACT, takes no number
-``start`` inside a frame                               the open frame is aborted with cause CONTRACT and the
-                                                       new frame begins
-nonzero ``empty`` without ``end`` inside a frame       the open frame is aborted with cause CONTRACT and the
-                                                       checker hunts for the next start
+start segment with nonzero ``empty`` and no ``end``    refused whole as CONTRACT, takes no number
+``start`` inside a frame                               the open frame is aborted with cause CONTRACT after its
+                                                       last segment, and the new frame begins
+nonzero ``empty`` without ``end`` inside a frame       the open frame is aborted with cause CONTRACT before
+                                                       this segment, one contract event is counted, and the
+                                                       checker hunts without further counts
 =====================================================  =========================================================
 
-After reset the checker hunts, so a frame cut by reset is never admitted. A frame aborted after
-some of its bytes have left on the main output ends there with ``error``. Segments discarded outside
-a frame are not frames. They increment the contract event counter once per hunting run and set the
-sticky cause to CONTRACT.
+Flags of a segment whose ``valid`` is clear are ignored. After reset the checker hunts, so a frame cut
+by reset is never admitted. An aborted frame that was being forwarded has already left in part and
+ends with ``error`` on its last segment. Segments discarded outside a frame are not frames. Each
+hunting run increments the contract event counter once and sets the sticky cause to CONTRACT when
+it is clear.
 
 Admission and sequence numbers
 ------------------------------
@@ -164,9 +175,13 @@ code   cause               action  condition
 9      POP_PAYLOAD         punt    op POP on the bottom label, payload nibble neither 4 nor 6
 =====  ==================  ======  ==================================================================
 
-The bytes the parser needs are: through the EtherType after the tags, each label up to and including
-the one with S set (at most four), and one byte after it. A tag is a type equal to either ``TAG_TYPES``
-field followed by two bytes of tag control. Three further events at the frame's end replace the start
+A tag is a type equal to either ``TAG_TYPES`` field followed by two bytes of tag control. The bytes
+the parser needs depend on how far the walk goes, and a frame shorter than that is TRUNCATED:
+
+- a third tag type: through that type (22 bytes)
+- an EtherType other than ``ETYPE``: through the EtherType (14 + 4 x tags bytes)
+- four labels without S: through the fourth label, with no byte after it
+- otherwise: through the label with S set and one byte after it (the payload nibble) Three further events at the frame's end replace the start
 cause, in this order of precedence:
 
 =====  ==================  ======  ==================================================================
@@ -181,8 +196,17 @@ code   cause               action  condition
 An aborted frame that was being forwarded has already left in part. It ends with ``error`` and is
 counted under its abort cause. A forwarded frame with a MAC error is forwarded with ``error`` on its end
 segment and counted as forwarded and as an upstream error, never under a discard cause. A punted frame
-with a MAC error, or one that does not fit in the punt queue, is removed from the punt queue whole and
-never appears on the punt port.
+with a MAC error, an abort, or one that does not fit in the punt queue, is removed from the punt queue
+whole and never appears on the punt port.
+
+The punt queue holds 128 beats. A punted frame takes one queue beat for every input beat it touches,
+and no other frame shares those beats, so frames are released and rolled back one by one. A frame is
+released to the punt port only after its end is written, and the punt port drains at the input rate
+while ``punt_ready`` is high. Punt port backpressure never stalls the main output.
+
+The sticky register takes the first cause after it is cleared. When several frames end in one cycle
+it takes the earliest in frame order, and frames ending at the editor come before refusals and
+contract events at the input in the same cycle.
 
 Lookup
 ------
@@ -278,6 +302,11 @@ Transaction rules:
   the transaction is already poisoned (``ERR_REFUSED_POISONED``).
 - A BLOCK after a STAGE in the same transaction is refused and poisons the transaction
   (``ERR_BLOCK_AFTER_STAGE``), because it would move the staged entries.
+- In a poisoned transaction every STAGE and BLOCK is refused with ``ERR_REFUSED_POISONED`` alone.
+  Otherwise a refused STAGE sets exactly one flag, the first that applies in the order reserved,
+  out of block, limit.
+- A STAGE stores the slot operation as given. Operations 5 to 7 are not defined and make the entry
+  miss like INVALID.
 - A command pushed while the FIFO is full is refused with SLVERR and sets ``ERR_PUSH_FULL``. The
   transaction that is open after the FIFO's last command is poisoned, and every later push is refused
   with SLVERR until software clears ``ERR_PUSH_FULL``. Software then ends the transaction with COMMIT
@@ -317,14 +346,19 @@ Registers
 ---------
 
 The AXI4-Lite slave has 32-bit data and a 4 KB space. Reads and writes of unmapped addresses, and
-writes to read-only registers, answer SLVERR and change nothing. A write to ``CMD3`` that is refused
-answers SLVERR. Byte strobes are honoured for read-write registers.
+writes to read-only registers, answer SLVERR and change nothing, and such a read returns zero. A write to ``CMD3`` that is
+refused answers SLVERR and leaves ``CMD3`` unchanged. Byte strobes are honoured for read-write
+registers, and an unstrobed byte of a W1C register clears nothing. A flag set in the same cycle as
+its clear stays set. Address bits 1:0 and the protection fields are ignored. One write and one read
+are in progress at a time, and the write address and data may arrive in either order.
 
 =======  ==================  ======  =========================================================================
 offset   name                access  fields
 =======  ==================  ======  =========================================================================
 0x000    ID                  RO      0xCA150100
-0x004    CONFIG              RO      [4:0] log2 ``ILM_ENTRIES``
+0x004    CONFIG              RO      [7:0] log2 ``ILM_ENTRIES``; [15:8] log2 command FIFO depth (4);
+                                     [23:16] log2 punt queue beats (7); [31:24] log2 entries per
+                                     transaction (8)
 0x010    ETYPE               RW      [15:0] MPLS EtherType, reset 0x8847
 0x014    TAG_TYPES           RW      [15:0] tag type 0, reset 0x8100; [31:16] tag type 1, reset 0x88A8
 0x018    PIPE_TTL            RW      [7:0] TTL of pushed labels in pipe mode, reset 255
@@ -341,19 +375,21 @@ offset   name                access  fields
 0x050    LAST_STATE          RO      [1:0] 0 none, 1 COMMITTED, 2 RETIRED, 3 ABORTED
 0x054    BASE                RO      [19:0] committed block base, reset 0
 0x058    SEQ_NEXT            RO      next sequence number to be bound
-0x060    STICKY              W1C     [3:0] first cause since cleared; [31] valid, write 1 to clear
+0x060    STICKY              W1C     [3:0] first cause since cleared, 0 when clear; [31] valid, write 1
+                                     to clear
 0x064    IRQ_ENABLE          RW      [0] raise ``irq`` while STICKY is valid
 0x100    COUNTER_LO(i)       RO      counter i bits 31:0 at 0x100 + 8i; the read latches bits 63:32
-0x104    COUNTER_HI(i)       RO      counter i bits 63:32 as latched by the last low read
+0x104    COUNTER_HI(i)       RO      bits 63:32 latched by the last low read of any counter
 =======  ==================  ======  =========================================================================
 
 ``ERR_FLAGS`` bits: 0 ``ERR_PUSH_FULL``, 1 ``ERR_STAGE_RESERVED``, 2 ``ERR_STAGE_OUT_OF_BLOCK``,
 3 ``ERR_STAGE_LIMIT``, 4 ``ERR_REFUSED_POISONED``, 5 ``ERR_BLOCK_AFTER_STAGE``, 6 ``ERR_BAD_OPCODE``
 (an unknown opcode is dropped and flagged).
 
-Counters are 64 bits and count from reset. Counter i for i = 1 to 13 counts frames with cause code i.
+Counters are 64 bits, count from reset and wrap. Counter i for i = 1 to 13 counts frames with cause code i.
 Counter 0 counts forwarded frames, counter 14 forwarded frames with a MAC error, and counter 15 contract
-events (hunting runs outside a frame). Refused frames count under CONTRACT or OVERFLOW.
+events (hunting runs outside a frame). Refused frames count under CONTRACT or OVERFLOW. An aborted
+frame counts under its abort cause only, even when part of it was forwarded.
 
 Where requests meet
 -------------------
