@@ -1,0 +1,27 @@
+// Checker bound into the register block.
+bind cal_regs cal_regs_chk u_regs_chk (
+    .clk         (clk),
+    .rst         (rst),
+    .awvalid     (axi.awvalid),
+    .awready     (axi.awready),
+    .awaddr      (axi.awaddr),
+    .wvalid      (axi.wvalid),
+    .wready      (axi.wready),
+    .wdata       (axi.wdata),
+    .wstrb       (axi.wstrb),
+    .bvalid      (axi.bvalid),
+    .bready      (axi.bready),
+    .bresp       (axi.bresp),
+    .arvalid     (axi.arvalid),
+    .arready     (axi.arready),
+    .araddr      (axi.araddr),
+    .rvalid      (axi.rvalid),
+    .rready      (axi.rready),
+    .rdata       (axi.rdata),
+    .rresp       (axi.rresp),
+    .push        (cmd.push),
+    .refused     (cmd.refused),
+    .full        (cmd.full),
+    .err_flags   (err_flags_q),
+    .sticky_clear(stat.sticky_clear)
+);

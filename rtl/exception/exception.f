@@ -1,0 +1,3 @@
+rtl/exception/cal_event_counters.sv
+rtl/exception/cal_punt_queue.sv
+rtl/exception/cal_exception.sv

@@ -1,0 +1,381 @@
+// AXI4-Lite register block: configuration, command words, status and counters.
+module cal_regs
+  import cal_pkg::*;
+  import cal_regs_pkg::*;
+#(
+    parameter int unsigned ILM_ENTRIES = 65536
+) (
+    input  logic                        clk,
+    input  logic                        rst,
+           cal_axil_if.slv              axi,
+           cal_cfg_if.regs              cfg,
+           cal_cmd_if.regs              cmd,
+           cal_stat_if.regs             stat,
+    input  logic            [SEQ_W-1:0] seq_next,
+    output logic                        irq
+);
+
+  localparam int unsigned ADDR_W = 12;
+  localparam int unsigned DATA_W = 32;
+  localparam int unsigned STRB_W = DATA_W / 8;
+  localparam int unsigned OPERAND_WORDS = 3;
+  localparam int unsigned COUNTER_SEL_LSB = $clog2(COUNTER_STRIDE);
+  localparam int unsigned COUNTER_SEL_W = $clog2(NUM_COUNTERS);
+  localparam logic [ADDR_W-1:0] COUNTER_END =
+      REG_COUNTER_BASE + ADDR_W'(NUM_COUNTERS * COUNTER_STRIDE);
+
+  localparam logic [CONFIG_FIELD_W-1:0] ILM_LOG2 = CONFIG_FIELD_W'($clog2(ILM_ENTRIES));
+  localparam logic [CONFIG_FIELD_W-1:0] CMD_FIFO_LOG2 = CONFIG_FIELD_W'($clog2(CMD_FIFO_DEPTH));
+  localparam logic [CONFIG_FIELD_W-1:0] PUNT_LOG2 = CONFIG_FIELD_W'($clog2(PUNT_BEATS));
+  localparam logic [CONFIG_FIELD_W-1:0] TXN_LOG2 = CONFIG_FIELD_W'($clog2(TXN_MAX_ENTRIES));
+  localparam logic [DATA_W-1:0] CONFIG_VALUE =
+      (DATA_W'(ILM_LOG2) << CONFIG_ILM_LOG2_LSB)
+      | (DATA_W'(CMD_FIFO_LOG2) << CONFIG_CMD_FIFO_LOG2_LSB)
+      | (DATA_W'(PUNT_LOG2) << CONFIG_PUNT_LOG2_LSB)
+      | (DATA_W'(TXN_LOG2) << CONFIG_TXN_LOG2_LSB);
+
+  typedef enum logic [1:0] {
+    RD_IDLE,
+    RD_SELECT,
+    RD_DATA,
+    RD_RESPOND
+  } read_state_e;
+
+  // WRITE CHANNEL
+  logic                          aw_held;
+  logic                          w_held;
+  logic        [     ADDR_W-1:2] aw_word_q;
+  logic        [     DATA_W-1:0] w_data_q;
+  logic        [     STRB_W-1:0] w_strb_q;
+  logic                          bvalid_q;
+  logic        [            1:0] bresp_q;
+  logic                          write_exec;
+  logic        [     ADDR_W-1:0] write_addr;
+  logic        [     DATA_W-1:0] strobe_mask;
+  logic        [     DATA_W-1:0] write_bits;
+  logic                          write_slverr;
+  logic                          push_accept;
+  logic                          push_refuse;
+  logic        [ERR_FLAGS_W-1:0] err_clear;
+  logic                          sticky_clear;
+  logic        [     DATA_W-1:0] write_old;
+  logic        [     DATA_W-1:0] write_new;
+
+  // READ CHANNEL
+  read_state_e                   read_state;
+  logic        [     ADDR_W-1:0] ar_addr_q;
+  logic        [     DATA_W-1:0] rdata_q;
+  logic        [            1:0] rresp_q;
+  logic        [     DATA_W-1:0] read_data;
+  logic                          read_slverr;
+  logic                          latch_high;
+  logic                          in_counters;
+  logic        [     DATA_W-1:0] high_latch_q;
+
+  // REGISTERS
+  logic        [    ETYPE_W-1:0] etype_q;
+  logic        [    ETYPE_W-1:0] tag_type0_q;
+  logic        [    ETYPE_W-1:0] tag_type1_q;
+  logic        [      TTL_W-1:0] pipe_ttl_q;
+  logic        [     DATA_W-1:0] operand_q            [OPERAND_WORDS];
+  logic        [     DATA_W-1:0] opcode_word_q;
+  logic                          push_q;
+  logic                          refused_q;
+  logic        [ERR_FLAGS_W-1:0] err_flags_q;
+  logic                          sticky_clear_q;
+  logic                          irq_enable_q;
+  logic                          irq_q;
+  logic        [     DATA_W-1:0] read_view_tag_types;
+  logic        [     DATA_W-1:0] read_view_irq_enable;
+
+  // WRITE ADDRESS AND DATA HOLD
+  assign axi.awready = !rst && !aw_held;
+  assign axi.wready  = !rst && !w_held;
+  assign write_exec  = aw_held && w_held && !bvalid_q;
+  assign write_addr  = {aw_word_q, 2'b00};
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      aw_held   <= 1'b0;
+      w_held    <= 1'b0;
+      aw_word_q <= '0;
+      w_data_q  <= '0;
+      w_strb_q  <= '0;
+    end else begin
+      if (axi.awvalid && axi.awready) begin
+        aw_held   <= 1'b1;
+        aw_word_q <= axi.awaddr[ADDR_W-1:2];
+      end else if (write_exec) begin
+        aw_held <= 1'b0;
+      end
+      if (axi.wvalid && axi.wready) begin
+        w_held   <= 1'b1;
+        w_data_q <= axi.wdata;
+        w_strb_q <= axi.wstrb;
+      end else if (write_exec) begin
+        w_held <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < STRB_W; b++) begin
+      strobe_mask[b*8+:8] = {8{w_strb_q[b]}};
+    end
+  end
+
+  assign write_bits = w_data_q & strobe_mask;
+
+  // WRITE DECODE
+  always_comb begin
+    write_slverr = 1'b0;
+    push_accept  = 1'b0;
+    push_refuse  = 1'b0;
+    err_clear    = '0;
+    sticky_clear = 1'b0;
+    case (write_addr)
+      REG_ETYPE, REG_TAG_TYPES, REG_PIPE_TTL, REG_CMD0, REG_CMD1, REG_CMD2, REG_IRQ_ENABLE: begin
+      end
+      REG_CMD3: begin
+        if (cmd.full || err_flags_q[ERR_PUSH_FULL]) begin
+          write_slverr = 1'b1;
+          push_refuse  = 1'b1;
+        end else begin
+          push_accept = 1'b1;
+        end
+      end
+      REG_ERR_FLAGS: begin
+        err_clear = write_bits[ERR_FLAGS_W-1:0];
+      end
+      REG_STICKY: begin
+        sticky_clear = write_bits[STICKY_VALID_BIT];
+      end
+      default: begin
+        write_slverr = 1'b1;
+      end
+    endcase
+  end
+
+  // WRITE RESPONSE
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      bvalid_q <= 1'b0;
+      bresp_q  <= AXI_RESP_OKAY;
+    end else if (write_exec) begin
+      bvalid_q <= 1'b1;
+      bresp_q  <= write_slverr ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+    end else if (axi.bready) begin
+      bvalid_q <= 1'b0;
+    end
+  end
+
+  assign axi.bvalid = bvalid_q;
+  assign axi.bresp  = bresp_q;
+
+  // CONFIGURATION AND OPERANDS
+  // Only the strobed bytes of the addressed register change
+  always_comb begin
+    case (write_addr)
+      REG_ETYPE: write_old = DATA_W'(etype_q);
+      REG_TAG_TYPES: write_old = read_view_tag_types;
+      REG_PIPE_TTL: write_old = DATA_W'(pipe_ttl_q);
+      REG_CMD0: write_old = operand_q[0];
+      REG_CMD1: write_old = operand_q[1];
+      REG_CMD2: write_old = operand_q[2];
+      REG_CMD3: write_old = opcode_word_q;
+      REG_IRQ_ENABLE: write_old = read_view_irq_enable;
+      default: write_old = '0;
+    endcase
+  end
+
+  assign write_new = (write_old & ~strobe_mask) | write_bits;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      etype_q      <= ETYPE_MPLS_DEFAULT;
+      tag_type0_q  <= TAG_TYPE0_DEFAULT;
+      tag_type1_q  <= TAG_TYPE1_DEFAULT;
+      pipe_ttl_q   <= PIPE_TTL_DEFAULT;
+      irq_enable_q <= 1'b0;
+      for (int w = 0; w < OPERAND_WORDS; w++) begin
+        operand_q[w] <= '0;
+      end
+    end else if (write_exec) begin
+      case (write_addr)
+        REG_ETYPE: etype_q <= write_new[ETYPE_W-1:0];
+        REG_TAG_TYPES: begin
+          tag_type0_q <= write_new[TAG_TYPES_TYPE0_LSB+:ETYPE_W];
+          tag_type1_q <= write_new[TAG_TYPES_TYPE1_LSB+:ETYPE_W];
+        end
+        REG_PIPE_TTL: pipe_ttl_q <= write_new[TTL_W-1:0];
+        REG_CMD0: operand_q[0] <= write_new;
+        REG_CMD1: operand_q[1] <= write_new;
+        REG_CMD2: operand_q[2] <= write_new;
+        REG_IRQ_ENABLE: irq_enable_q <= write_new[IRQ_ENABLE_STICKY_BIT];
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  assign cfg.etype_mpls = etype_q;
+  assign cfg.tag_type0  = tag_type0_q;
+  assign cfg.tag_type1  = tag_type1_q;
+  assign cfg.pipe_ttl   = pipe_ttl_q;
+
+  // COMMAND PUSH
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      push_q        <= 1'b0;
+      refused_q     <= 1'b0;
+      opcode_word_q <= '0;
+    end else begin
+      push_q    <= write_exec && push_accept;
+      refused_q <= write_exec && push_refuse;
+      if (write_exec && push_accept) begin
+        opcode_word_q <= write_new;
+      end
+    end
+  end
+
+  assign cmd.push    = push_q;
+  assign cmd.refused = refused_q;
+  assign cmd.cmd     = {opcode_word_q, operand_q[2], operand_q[1], operand_q[0]};
+
+  // ERROR FLAGS
+  // A flag raised in the cycle software clears it stays set, so no error is lost.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      err_flags_q <= '0;
+    end else begin
+      err_flags_q <= (err_flags_q & ~(write_exec ? err_clear : '0))
+          | cmd.err_set
+          | (ERR_FLAGS_W'(write_exec && push_refuse) << ERR_PUSH_FULL);
+    end
+  end
+
+  // STICKY CLEAR AND INTERRUPT
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      sticky_clear_q <= 1'b0;
+      irq_q          <= 1'b0;
+    end else begin
+      sticky_clear_q <= write_exec && sticky_clear;
+      irq_q          <= irq_enable_q && stat.sticky_valid;
+    end
+  end
+
+  assign stat.sticky_clear = sticky_clear_q;
+  assign irq               = irq_q;
+
+  // READ CHANNEL
+  // Reads take a fixed three cycles so that a counter selected from the held address has its
+  // value back from the exception unit before the data is registered.
+  assign axi.arready       = !rst && (read_state == RD_IDLE);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      read_state   <= RD_IDLE;
+      ar_addr_q    <= '0;
+      rdata_q      <= '0;
+      rresp_q      <= AXI_RESP_OKAY;
+      high_latch_q <= '0;
+    end else begin
+      case (read_state)
+        RD_IDLE: begin
+          if (axi.arvalid && axi.arready) begin
+            ar_addr_q  <= axi.araddr;
+            read_state <= RD_SELECT;
+          end
+        end
+        RD_SELECT: begin
+          read_state <= RD_DATA;
+        end
+        RD_DATA: begin
+          rdata_q    <= read_data;
+          rresp_q    <= read_slverr ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+          read_state <= RD_RESPOND;
+          if (latch_high) begin
+            high_latch_q <= stat.cnt_value[2*DATA_W-1:DATA_W];
+          end
+        end
+        RD_RESPOND: begin
+          if (axi.rready) begin
+            read_state <= RD_IDLE;
+          end
+        end
+        default: begin
+          read_state <= RD_IDLE;
+        end
+      endcase
+    end
+  end
+
+  assign axi.rvalid = (read_state == RD_RESPOND);
+  assign axi.rdata = rdata_q;
+  assign axi.rresp = rresp_q;
+  assign stat.cnt_sel = ar_addr_q[COUNTER_SEL_LSB+:COUNTER_SEL_W];
+
+  // READ DECODE
+  always_comb begin
+    read_view_tag_types = '0;
+    read_view_tag_types[TAG_TYPES_TYPE0_LSB+:ETYPE_W] = tag_type0_q;
+    read_view_tag_types[TAG_TYPES_TYPE1_LSB+:ETYPE_W] = tag_type1_q;
+    read_view_irq_enable = '0;
+    read_view_irq_enable[IRQ_ENABLE_STICKY_BIT] = irq_enable_q;
+  end
+
+  assign in_counters = (ar_addr_q >= REG_COUNTER_BASE) && (ar_addr_q < COUNTER_END);
+
+  always_comb begin
+    read_data   = '0;
+    read_slverr = 1'b0;
+    latch_high  = 1'b0;
+    if (in_counters) begin
+      if (ar_addr_q[$clog2(COUNTER_HIGH_OFFSET)]) begin
+        read_data = high_latch_q;
+      end else begin
+        read_data  = stat.cnt_value[DATA_W-1:0];
+        latch_high = 1'b1;
+      end
+    end else begin
+      case ({
+        ar_addr_q[ADDR_W-1:2], 2'b00
+      })
+        REG_ID:            read_data = ID_VALUE;
+        REG_CONFIG:        read_data = CONFIG_VALUE;
+        REG_ETYPE:         read_data = DATA_W'(etype_q);
+        REG_TAG_TYPES:     read_data = read_view_tag_types;
+        REG_PIPE_TTL:      read_data = DATA_W'(pipe_ttl_q);
+        REG_CMD0:          read_data = operand_q[0];
+        REG_CMD1:          read_data = operand_q[1];
+        REG_CMD2:          read_data = operand_q[2];
+        REG_CMD3:          read_data = opcode_word_q;
+        REG_CMD_STATUS: begin
+          read_data[CMD_STATUS_LEVEL_LSB+:CMD_LEVEL_W] = cmd.level;
+          read_data[CMD_STATUS_FULL_BIT]               = cmd.full;
+          read_data[CMD_STATUS_SWEEP_BIT]              = cmd.sweep_busy;
+        end
+        REG_ERR_FLAGS:     read_data = DATA_W'(err_flags_q);
+        REG_OPEN_ID:       read_data = cmd.open_id;
+        REG_OPEN_STATUS: begin
+          read_data[OPEN_STATUS_COUNT_LSB+:TXN_COUNT_W] = cmd.open_count;
+          read_data[OPEN_STATUS_POISONED_BIT]           = cmd.open_poisoned;
+          read_data[OPEN_STATUS_BLOCK_BIT]              = cmd.open_block;
+        end
+        REG_LAST_ID:       read_data = cmd.last_id;
+        REG_LAST_BOUNDARY: read_data = cmd.last_boundary;
+        REG_LAST_STATE:    read_data = DATA_W'(cmd.last_state);
+        REG_BASE:          read_data = DATA_W'(cmd.base);
+        REG_SEQ_NEXT:      read_data = seq_next;
+        REG_STICKY: begin
+          read_data[STICKY_CAUSE_LSB+:4] = stat.sticky_cause;
+          read_data[STICKY_VALID_BIT]    = stat.sticky_valid;
+        end
+        REG_IRQ_ENABLE:    read_data = read_view_irq_enable;
+        default:           read_slverr = 1'b1;
+      endcase
+    end
+  end
+
+endmodule

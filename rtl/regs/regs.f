@@ -1,0 +1,2 @@
+rtl/regs/cal_regs_pkg.sv
+rtl/regs/cal_regs.sv
