@@ -199,8 +199,8 @@ segment and counted as forwarded and as an upstream error, never under a discard
 with a MAC error, an abort, or one that does not fit in the punt queue, is removed from the punt queue
 whole and never appears on the punt port.
 
-The punt queue holds 128 beats. A punted frame takes one queue beat for every input beat it touches,
-and no other frame shares those beats, so frames are released and rolled back one by one. A frame is
+The punt queue holds 128 beats. A punted frame is packed into queue beats that no other frame
+shares, so frames are released and rolled back one by one, and a 9,216-byte frame fits alone. A frame is
 released to the punt port only after its end is written, and the punt port drains at the input rate
 while ``punt_ready`` is high. Punt port backpressure never stalls the main output.
 
