@@ -47,7 +47,6 @@ module cal_rf_2p #(
     logic [MACRO_ADDR_W-1:0] macro_raddr;
     logic [ROW_W-1:0] write_row;
     logic [ROW_W-1:0] read_row;
-    logic [ROW_W-1:0] last_read_row;
     logic [PAD_W-1:0] wdata_padded;
     logic [PAD_W-1:0] wmask_padded;
     logic [PAD_W-1:0] row_rdata[ROWS];
@@ -56,20 +55,6 @@ module cal_rf_2p #(
     assign macro_raddr  = MACRO_ADDR_W'(raddr[LOW_W-1:0]);
     assign wdata_padded = PAD_W'(wdata);
     assign wmask_padded = PAD_W'(wmask);
-
-    if (ROWS > 1) begin : g_row_select
-      assign write_row = waddr[AW-1:MACRO_ADDR_W];
-      assign read_row  = raddr[AW-1:MACRO_ADDR_W];
-    end else begin : g_one_row
-      assign write_row = '0;
-      assign read_row  = '0;
-    end
-
-    always_ff @(posedge clk) begin
-      if (re) begin
-        last_read_row <= read_row;
-      end
-    end
 
     for (genvar r = 0; r < ROWS; r++) begin : g_row
       logic row_we;
@@ -93,7 +78,25 @@ module cal_rf_2p #(
       end
     end
 
-    assign rdata = row_rdata[last_read_row][WIDTH-1:0];
+    // Row of the last read picks the output
+    if (ROWS > 1) begin : g_row_select
+      logic [ROW_W-1:0] last_read_row;
+
+      assign write_row = waddr[AW-1:MACRO_ADDR_W];
+      assign read_row  = raddr[AW-1:MACRO_ADDR_W];
+
+      always_ff @(posedge clk) begin
+        if (re) begin
+          last_read_row <= read_row;
+        end
+      end
+
+      assign rdata = row_rdata[last_read_row][WIDTH-1:0];
+    end else begin : g_one_row
+      assign write_row = '0;
+      assign read_row  = '0;
+      assign rdata     = row_rdata[0][WIDTH-1:0];
+    end
 
   end
 

@@ -43,25 +43,11 @@ module cal_sram_sp #(
 
     logic [MACRO_ADDR_W-1:0] macro_addr;
     logic [ROW_W-1:0] row;
-    logic [ROW_W-1:0] read_row;
     logic [PAD_W-1:0] wdata_padded;
     logic [PAD_W-1:0] row_rdata[ROWS];
 
     assign macro_addr   = MACRO_ADDR_W'(addr[LOW_W-1:0]);
     assign wdata_padded = PAD_W'(wdata);
-
-    if (ROWS > 1) begin : g_row_select
-      assign row = addr[ADDR_W-1:MACRO_ADDR_W];
-    end else begin : g_one_row
-      assign row = '0;
-    end
-
-    // Row of the last read picks the output
-    always_ff @(posedge clk) begin
-      if (en && !we) begin
-        read_row <= row;
-      end
-    end
 
     for (genvar r = 0; r < ROWS; r++) begin : g_row
       logic row_en;
@@ -80,7 +66,23 @@ module cal_sram_sp #(
       end
     end
 
-    assign rdata = row_rdata[read_row][WIDTH-1:0];
+    // Row of the last read picks the output
+    if (ROWS > 1) begin : g_row_select
+      logic [ROW_W-1:0] read_row;
+
+      assign row = addr[ADDR_W-1:MACRO_ADDR_W];
+
+      always_ff @(posedge clk) begin
+        if (en && !we) begin
+          read_row <= row;
+        end
+      end
+
+      assign rdata = row_rdata[read_row][WIDTH-1:0];
+    end else begin : g_one_row
+      assign row   = '0;
+      assign rdata = row_rdata[0][WIDTH-1:0];
+    end
 
   end
 
