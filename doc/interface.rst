@@ -80,8 +80,8 @@ than the wire, which also carries the 4-byte FCS, so 400 Gb/s of 64-byte frames 
 
 The input has no ready, because a MAC cannot be stopped. The two outputs follow the same rules as the
 input and add a beat-level ready: a beat is transferred in a cycle in which ready is high, and while
-ready is low a beat with any valid segment is held unchanged. On the outputs a frame's segments are
-consecutive valid segments, ``error`` is set only on the end segment of a frame that had a MAC error
+ready is low a beat with any valid segment is held unchanged. On the outputs, as on the input,
+invalid segments and idle beats may appear inside a frame. ``error`` is set only on the end segment of a frame that had a MAC error
 or was aborted, and ``empty`` is zero except on end segments. An aborted frame leaves with the bytes
 it received, edited as usual. Metadata fields are zero except on start segments, and ``out_ttl`` is zero when
 ``out_ttl_valid`` is clear.

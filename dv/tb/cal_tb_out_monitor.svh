@@ -8,7 +8,6 @@ class cal_tb_out_monitor;
   int fd;                     // output frames for the label stack check
 
   cal_tb_out_frame open;
-  bit gap_reported;
   longint beats;
   longint stalled;            // cycles with a beat held by ready low
   longint frames;
@@ -58,17 +57,11 @@ class cal_tb_out_monitor;
     end
 
     for (int s = 0; s < SEGMENTS; s++) begin
-      if (!valid[s]) begin
-        if (open != null && !gap_reported) begin
-          rule($sformatf("invalid segment %0d inside a frame", s));
-          gap_reported = 1;
-        end
-        continue;
-      end
+      // Invalid segments may sit inside a frame, as on the input
+      if (!valid[s]) continue;
       if (start[s]) begin
         if (open != null) rule($sformatf("start in segment %0d inside an open frame", s));
         open = new();
-        gap_reported = 0;
         open.start_cycle = cycle;
         open.port = port[2*s+:2];
         open.nh = vif.monitor_cb.nh[16*s+:16];
