@@ -159,13 +159,16 @@ module cal_exception_chk
   // COUNTERS
   for (genvar c = 0; c < NUM_COUNTERS; c++) begin : g_counter
     counter_never_decreases :
-    assert property (@(posedge clk) disable iff (rst) counter[c] >= $past(counter[c]))
+    assert property (@(posedge clk) disable iff (rst)
+      !$past(rst) |-> counter[c] >= $past(counter[c]))
     else $error("counter %0d decreased", c);
   end
 
   // STICKY
   sticky_set_only_when_clear :
-  assert property (@(posedge clk) disable iff (rst) $past(
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) && $past(
       sticky_valid
   ) && !$past(
       sticky_clear

@@ -85,7 +85,7 @@ module cal_editor_label
           frame.rewrite         = REWRITE_POP_BOTTOM;
           frame.new_bytes[7:0]  = etype[15:8];
           frame.new_bytes[15:8] = etype[7:0];
-          frame.ttl             = ttl_next;
+          frame.ttl             = slot.ttl_pipe ? '0 : ttl_next;
           frame.ttl_valid       = !slot.ttl_pipe;
         end else begin
           // Exposed label: TC in bits 3:1 of its third byte, TTL in its fourth

@@ -1,0 +1,157 @@
+// Bound checker for the update engine: tags, commit order, replica pushes and the command FIFO.
+module cal_update_chk
+  import cal_pkg::*;
+(
+    input logic                   clk,
+    input logic                   rst,
+
+    // COMMAND FIFO
+    input logic                   push,
+    input logic                   refused,
+    input logic                   full,
+    input logic [CMD_LEVEL_W-1:0] level,
+    input logic                   pop,
+
+    // TRANSACTIONS
+    input logic                   tag,
+    input logic                   open_tag,
+    input logic [LABEL_W-1:0]     epoch_base,
+    input logic                   flip,
+    input logic                   retired,
+    input logic                   stage_open,
+    input logic                   stage_accept,
+    input logic                   retire_start,
+    input logic                   abort_start,
+    input logic                   pass_busy,
+    input logic                   rmw_idle,
+    input logic                   log_write,
+    input logic [TXN_COUNT_W-1:0] open_count,
+    input logic                   commit_waiting,
+    input logic [SEQ_W-1:0]       seq_next,
+    input logic [SEQ_W-1:0]       last_boundary,
+    input logic                   sweeping,
+
+    // REPLICA WRITES
+    input logic                   wr0_valid,
+    input logic                   wr1_valid,
+    input cal_ilm_wr_t            wr0_data,
+    input cal_ilm_wr_t            wr1_data,
+    input logic                   wr0_ready,
+    input logic                   wr1_ready,
+    input logic                   wr_idle,
+    input logic                   wr0_sweep,
+    input logic                   wr1_sweep
+);
+
+  localparam logic [CMD_LEVEL_W-1:0] FIFO_DEPTH = CMD_LEVEL_W'(CMD_FIFO_DEPTH);
+  localparam logic [TXN_COUNT_W-1:0] LIMIT = TXN_COUNT_W'(TXN_MAX_ENTRIES);
+  localparam int unsigned COMMIT_CYCLES = 64;
+
+  // COMMAND FIFO
+  no_push_when_full :
+  assert property (@(posedge clk) disable iff (rst) push |-> !full)
+  else $error("command pushed into a full FIFO");
+
+  push_or_refusal :
+  assert property (@(posedge clk) disable iff (rst) !(push && refused))
+  else $error("one push both taken and refused");
+
+  level_in_range :
+  assert property (@(posedge clk) disable iff (rst) level <= FIFO_DEPTH)
+  else $error("command FIFO level %0d over depth", level);
+
+  full_at_depth :
+  assert property (@(posedge clk) disable iff (rst) full == (level == FIFO_DEPTH))
+  else $error("full flag does not match the level");
+
+  no_pop_when_empty :
+  assert property (@(posedge clk) disable iff (rst) pop |-> level != '0)
+  else $error("command popped from an empty FIFO");
+
+  commands_wait_for_sweep :
+  assert property (@(posedge clk) disable iff (rst) sweeping |-> !pop)
+  else $error("command taken during the clear sweep");
+
+  // TAGS AND BASE
+  open_tag_complement :
+  assert property (@(posedge clk) disable iff (rst) open_tag == !tag)
+  else $error("open tag equals the committed tag");
+
+  tag_flips_at_commit :
+  assert property (@(posedge clk) disable iff (rst) !$past(rst) && $changed(tag) |-> $past(flip))
+  else $error("committed tag changed without a commit");
+
+  base_moves_at_commit :
+  assert property (@(posedge clk) disable iff (rst) !$past(rst) && $changed(epoch_base) |-> $past(flip))
+  else $error("block base changed without a commit");
+
+  boundary_after_flip :
+  assert property (@(posedge clk) disable iff (rst) flip |=> ##1 last_boundary == $past(seq_next))
+  else $error("boundary not latched the cycle after the tag flip");
+
+  // COMMIT AND STAGE ORDER
+  commit_after_retire :
+  assert property (@(posedge clk) disable iff (rst) flip |-> retired && rmw_idle && wr_idle && !pass_busy)
+  else $error("commit before the last transaction retired and its writes landed");
+
+  stage_after_boundary :
+  assert property (@(posedge clk) disable iff (rst) stage_accept |-> stage_open)
+  else $error("stage before the boundary of the last commit passed");
+
+  abort_after_retire :
+  assert property (@(posedge clk) disable iff (rst) abort_start |-> retired && !pass_busy)
+  else $error("abort started while a retire pass is due");
+
+  one_pass :
+  assert property (@(posedge clk) disable iff (rst) (retire_start || abort_start) |-> !pass_busy)
+  else $error("pass started while another runs");
+
+  log_within_limit :
+  assert property (@(posedge clk) disable iff (rst) open_count <= LIMIT)
+  else $error("open transaction holds %0d entries", open_count);
+
+  no_log_past_limit :
+  assert property (@(posedge clk) disable iff (rst) log_write |-> open_count < LIMIT)
+  else $error("entry logged past the transaction limit");
+
+  commit_within_bound :
+  assert property (@(posedge clk) disable iff (rst)
+      commit_waiting && retired && !pass_busy |-> ##[0:COMMIT_CYCLES-2] flip)
+  else $error("commit not effective within %0d cycles", COMMIT_CYCLES);
+
+  // REPLICA WRITES
+  pushes_together :
+  assert property (@(posedge clk) disable iff (rst) wr0_valid == wr1_valid)
+  else $error("write pushed to one replica only");
+
+  same_write :
+  assert property (@(posedge clk) disable iff (rst) wr0_valid |-> wr0_data === wr1_data)
+  else $error("replicas pushed different writes");
+
+  push_when_ready :
+  assert property (@(posedge clk) disable iff (rst) wr0_valid |-> wr0_ready && wr1_ready)
+  else $error("write pushed while a queue is full");
+
+  sweep_flags_match :
+  assert property (@(posedge clk) disable iff (rst) wr0_sweep == sweeping && wr1_sweep == sweeping)
+  else $error("sweep flag differs between the replicas");
+
+  sweep_writes_clear :
+  assert property (@(posedge clk) disable iff (rst)
+      sweeping && wr0_valid |-> wr0_data.ctrl_we && !wr0_data.slot_we && wr0_data.ctrl == '0)
+  else $error("sweep write that does not clear a control word");
+
+  // COVERAGE
+  cover_commit :
+  cover property (@(posedge clk) disable iff (rst) flip);
+
+  cover_full :
+  cover property (@(posedge clk) disable iff (rst) full && refused);
+
+  cover_limit :
+  cover property (@(posedge clk) disable iff (rst) open_count == LIMIT);
+
+  cover_overlap :
+  cover property (@(posedge clk) disable iff (rst) stage_accept && pass_busy);
+
+endmodule
