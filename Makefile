@@ -1,4 +1,5 @@
 include tools/tools.mk
+include tools/synth.mk
 
 BUILD := build
 PYTHON ?= python3
