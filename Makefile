@@ -1,5 +1,7 @@
 include tools/tools.mk
 include tools/synth.mk
+include dv/tb/targets.mk
+include dv/tb/txn_targets.mk
 
 BUILD := build
 PYTHON ?= python3

@@ -87,6 +87,8 @@ module cal_tb
       .irq(irq)
   );
 
+  assign ctl.irq = irq;
+
   // Outputs the main bus lacks and the punt bus lacks
   assign main_bus.cause = '0;
   assign punt_bus.nh = '0;

@@ -3,6 +3,7 @@ interface cal_tb_ctl_if (
     input logic clk
 );
   logic rst = 1'b1;  // in reset from time zero
+  logic irq;         // driven by the device
 
   clocking cb @(posedge clk);
     default output #1;

@@ -39,6 +39,7 @@ class cal_tb_frame;
   int sent_bytes;
   int unsigned seq;
   longint start_cycle;
+  longint out_cycle;          // start on an output, set when matched
 
   function string describe();
     return $sformatf("frame id 0x%08h seq %0d len %0d port %0d kind %s%s%s", id, seq, data.size(),

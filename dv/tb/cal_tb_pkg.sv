@@ -89,5 +89,8 @@ package cal_tb_pkg;
   `include "cal_tb_cmd_driver.svh"
   `include "cal_tb_env.svh"
   `include "cal_tb_tests.svh"
+  `include "cal_tb_tests_exc.svh"
+  `include "cal_tb_tests_edit.svh"
+  `include "cal_tb_tests_txn.svh"
 
 endpackage

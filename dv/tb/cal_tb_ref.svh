@@ -28,6 +28,8 @@ import "DPI-C" function int unsigned cal_ref_counter_hi(int index);
 import "DPI-C" function int unsigned cal_ref_sticky();
 import "DPI-C" function int unsigned cal_ref_sticky_seen();
 import "DPI-C" function void cal_ref_sticky_clear();
+import "DPI-C" function int unsigned cal_ref_sticky_allowed();
+import "DPI-C" function int cal_ref_moved(int unsigned from, int unsigned to);
 
 // Frame flags and results
 localparam int REF_FRAME_MAC_ERROR = 'h1;

@@ -179,6 +179,7 @@ class cal_tb_scoreboard;
   function void compare(cal_tb_out_frame seen, cal_tb_expect expect_, bit punt);
     string name = expect_.frame.describe();
     int latency;
+    expect_.frame.out_cycle = seen.start_cycle;
     if (seen.data.size() != expect_.data.size() || !is_prefix(seen, expect_)) begin
       fail($sformatf("%s data of %s: %s", punt ? "punt" : "main", name,
                      first_difference(seen, expect_)));

@@ -597,6 +597,36 @@ function automatic cal_tb_test cal_tb_create_test(string name, cal_tb_env env);
     "sweep_commands": begin sweep = new(env); return sweep; end
     "frame_file": begin file = new(env); return file; end
     "contract": begin contract = new(env); return contract; end
+    "exc_attribution": return cal_tb_create_exc_test(name, env);
+    "exc_contract": return cal_tb_create_exc_test(name, env);
+    "exc_mac_error": return cal_tb_create_exc_test(name, env);
+    "exc_punt_overflow": return cal_tb_create_exc_test(name, env);
+    "exc_punt_stall": return cal_tb_create_exc_test(name, env);
+    "exc_registers": return cal_tb_create_exc_test(name, env);
+    "exc_parse_config": return cal_tb_create_exc_test(name, env);
+    "exc_push_full": return cal_tb_create_exc_test(name, env);
+    "exc_reset": return cal_tb_create_exc_test(name, env);
+    "edit_mix": return cal_tb_create_edit_test(name, env);
+    "edit_corners": return cal_tb_create_edit_test(name, env);
+    "edit_jumbo": return cal_tb_create_edit_test(name, env);
+    "edit_seven": return cal_tb_create_edit_test(name, env);
+    "edit_overrate": return cal_tb_create_edit_test(name, env);
+    "edit_stall": return cal_tb_create_edit_test(name, env);
+    "edit_throughput": return cal_tb_create_edit_test(name, env);
+    "edit_latency": return cal_tb_create_edit_test(name, env);
+    "edit_burst": return cal_tb_create_edit_test(name, env);
+    "txn_boundary_sweep": return cal_tb_create_txn_test(name, env);
+    "txn_same_word": return cal_tb_create_txn_test(name, env);
+    "txn_limit_abort": return cal_tb_create_txn_test(name, env);
+    "txn_refusals": return cal_tb_create_txn_test(name, env);
+    "txn_first_after_reset": return cal_tb_create_txn_test(name, env);
+    "txn_block_then_stage": return cal_tb_create_txn_test(name, env);
+    "txn_full_pair": return cal_tb_create_txn_test(name, env);
+    "txn_status_views": return cal_tb_create_txn_test(name, env);
+    "txn_new_label": return cal_tb_create_txn_test(name, env);
+    "txn_sweep_length": return cal_tb_create_txn_test(name, env);
+    "txn_update_rate": return cal_tb_create_txn_test(name, env);
+    "txn_commit_latency": return cal_tb_create_txn_test(name, env);
     default: return null;
   endcase
 endfunction
