@@ -2,8 +2,8 @@
 module cal_update_chk
   import cal_pkg::*;
 (
-    input logic                   clk,
-    input logic                   rst,
+    input logic clk,
+    input logic rst,
 
     // COMMAND FIFO
     input logic                   push,
@@ -15,7 +15,7 @@ module cal_update_chk
     // TRANSACTIONS
     input logic                   tag,
     input logic                   open_tag,
-    input logic [LABEL_W-1:0]     epoch_base,
+    input logic [    LABEL_W-1:0] epoch_base,
     input logic                   flip,
     input logic                   retired,
     input logic                   stage_open,
@@ -27,20 +27,20 @@ module cal_update_chk
     input logic                   log_write,
     input logic [TXN_COUNT_W-1:0] open_count,
     input logic                   commit_waiting,
-    input logic [SEQ_W-1:0]       seq_next,
-    input logic [SEQ_W-1:0]       last_boundary,
+    input logic [      SEQ_W-1:0] seq_next,
+    input logic [      SEQ_W-1:0] last_boundary,
     input logic                   sweeping,
 
     // REPLICA WRITES
-    input logic                   wr0_valid,
-    input logic                   wr1_valid,
-    input cal_ilm_wr_t            wr0_data,
-    input cal_ilm_wr_t            wr1_data,
-    input logic                   wr0_ready,
-    input logic                   wr1_ready,
-    input logic                   wr_idle,
-    input logic                   wr0_sweep,
-    input logic                   wr1_sweep
+    input logic        wr0_valid,
+    input logic        wr1_valid,
+    input cal_ilm_wr_t wr0_data,
+    input cal_ilm_wr_t wr1_data,
+    input logic        wr0_ready,
+    input logic        wr1_ready,
+    input logic        wr_idle,
+    input logic        wr0_sweep,
+    input logic        wr1_sweep
 );
 
   localparam logic [CMD_LEVEL_W-1:0] FIFO_DEPTH = CMD_LEVEL_W'(CMD_FIFO_DEPTH);
@@ -82,7 +82,13 @@ module cal_update_chk
   else $error("committed tag changed without a commit");
 
   base_moves_at_commit :
-  assert property (@(posedge clk) disable iff (rst) !$past(rst) && $changed(epoch_base) |-> $past(flip))
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) && $changed(
+      epoch_base
+  ) |-> $past(
+      flip
+  ))
   else $error("block base changed without a commit");
 
   boundary_after_flip :

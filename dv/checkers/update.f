@@ -1,0 +1,2 @@
+dv/checkers/cal_update_chk.sv
+dv/checkers/cal_update_bind.sv
