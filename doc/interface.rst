@@ -384,7 +384,8 @@ offset   name                access  fields
 
 ``ERR_FLAGS`` bits: 0 ``ERR_PUSH_FULL``, 1 ``ERR_STAGE_RESERVED``, 2 ``ERR_STAGE_OUT_OF_BLOCK``,
 3 ``ERR_STAGE_LIMIT``, 4 ``ERR_REFUSED_POISONED``, 5 ``ERR_BLOCK_AFTER_STAGE``, 6 ``ERR_BAD_OPCODE``
-(an unknown opcode is dropped and flagged).
+(opcodes 5 to 15 are dropped and flagged without poisoning; opcode 0 is a no-operation and is
+dropped silently).
 
 Counters are 64 bits, count from reset and wrap. Counter i for i = 1 to 13 counts frames with cause code i.
 Counter 0 counts forwarded frames, counter 14 forwarded frames with a MAC error, and counter 15 contract
