@@ -146,7 +146,8 @@ punt queue                         128 beats
 command FIFO                       16
 =================================  ==========
 
-The data buffer and result FIFOs absorb the burst of short frames that follows four jumbo frames
+A data buffer place holds one input beat as it arrived, with up to four segments of up to three
+frames. The data buffer and result FIFOs absorb the burst of short frames that follows four jumbo frames
 ending together, with every frame pushing two labels, so such a burst at 400 Gb/s loses no frame
 while the output is ready.
 
@@ -333,7 +334,23 @@ Transaction rules:
 - Transaction identifiers count ended transactions (committed or aborted) from 0 after reset.
   ``OPEN_ID`` is the identifier the open transaction will have.
 - BLOCK moves every entry that the transaction does not stage, so a base change is make-before-break
-  only for the entries it restages.
+  only for the entries it restages. Several BLOCKs before the first STAGE are allowed, and the last
+  one counts.
+- ABORT, like COMMIT, waits until the previous transaction is retired.
+
+Status timing:
+
+- ``LAST_STATE`` becomes COMMITTED in the cycle the tag flips, and ``LAST_BOUNDARY`` is valid from the
+  second cycle after it. ``LAST_ID`` and ``OPEN_ID`` change in the cycle ``LAST_STATE`` changes to
+  COMMITTED or ABORTED. An abort leaves ``LAST_BOUNDARY`` unchanged.
+- RETIRED follows once every retire write has landed in both replicas.
+- ``BASE`` shows the committed base once the boundary has passed.
+- A command counts in the FIFO level until it has completed.
+
+With the queues free, a BLOCK, a refused STAGE or a dropped opcode takes 3 cycles at the head of the
+FIFO, an accepted STAGE 5, and a COMMIT flips the tag at the end of its fifth cycle and latches the
+boundary at the end of its sixth. Each staged write still queued at a COMMIT adds up to 16 cycles
+under full traffic.
 
 Clear sweep
 ~~~~~~~~~~~
@@ -387,7 +404,11 @@ offset   name                access  fields
 (opcodes 5 to 15 are dropped and flagged without poisoning; opcode 0 is a no-operation and is
 dropped silently).
 
-Counters are 64 bits, count from reset and wrap. Counter i for i = 1 to 13 counts frames with cause code i.
+``ETYPE``, ``TAG_TYPES`` and ``PIPE_TTL`` are meant to be set while no traffic flows. A frame in
+flight when one of them changes may be handled with the old or the new value.
+
+Counters are 64 bits, count from reset and wrap. A counter includes every frame that ended more than
+10 cycles before the read. Counter i for i = 1 to 13 counts frames with cause code i.
 Counter 0 counts forwarded frames, counter 14 forwarded frames with a MAC error, and counter 15 contract
 events (hunting runs outside a frame). Refused frames count under CONTRACT or OVERFLOW. An aborted
 frame counts under its abort cause only, even when part of it was forwarded.
@@ -420,8 +441,18 @@ and no earlier frame waiting for output capacity. A burst of short frames that a
 output can carry them after push of two labels waits for output capacity. That wait is queueing, and
 its measured figure is reported separately. The per-stage count is given in the table below.
 
-=================================  ======
-stage                              cycles
-=================================  ======
-to be measured                     
-=================================  ======
+=====================================================  ======
+stage                                                  cycles
+=====================================================  ======
+input register and contract checker to data buffer     2
+header parse to descriptor (beat that completes it)    4
+key checks and key FIFO                                2
+ILM replica, request to response                       4
+result formation and ordered merge                     1
+editor, data buffer pop to output start segment        6
+=====================================================  ======
+
+Latency is counted from the clock edge that takes the input start segment to the edge that transfers
+the output start segment. A frame whose start segment is the last valid segment of its beat waits one
+more cycle in the editor, which holds the last segment of the open frame until the next segment
+arrives. Each reserved write slot that a key meets adds one cycle.
