@@ -82,9 +82,17 @@ static struct {
   unsigned last_state;
 
   unsigned long long counters[CAL_COUNTERS];
-  unsigned sticky_first;
+  unsigned sticky_first; /* first cause in call order */
   int sticky_valid;
   unsigned sticky_seen;
+  unsigned sticky_moved;
+  unsigned frame_first; /* first frame cause since the clear, frames in number order */
+  unsigned frame_first_seq;
+  int frame_first_valid;
+  unsigned input_first; /* first refusal or contract event since the clear */
+  unsigned input_mark;  /* frames started before it */
+  int input_first_valid;
+  unsigned starts;
 
   int contract_mode;
   int hunt_run_open;
@@ -101,16 +109,40 @@ static int seq_at_or_after(unsigned seq, unsigned boundary) {
 }
 
 /* COUNTERS AND STICKY */
-static void record_cause(unsigned cause) {
-  if (cause == CAL_CAUSE_NONE) {
-    return;
-  }
-  m.counters[cause]++;
+static void note_sticky(unsigned cause) {
   if (!m.sticky_valid) {
     m.sticky_valid = 1;
     m.sticky_first = cause;
   }
   m.sticky_seen |= 1u << cause;
+}
+
+/* A frame's cause is taken when it ends at the editor, in number order. */
+static void record_frame_cause(unsigned cause, unsigned seq) {
+  if (cause == CAL_CAUSE_NONE) {
+    return;
+  }
+  m.counters[cause]++;
+  note_sticky(cause);
+  if (!m.frame_first_valid) {
+    m.frame_first_valid = 1;
+    m.frame_first = cause;
+    m.frame_first_seq = seq;
+  }
+}
+
+/*
+ * Refusals and contract events are taken at the input. A frame started before
+ * the first of them may or may not have ended at the editor by then.
+ */
+static void record_input_cause(unsigned cause, int counter) {
+  m.counters[counter]++;
+  note_sticky(cause);
+  if (!m.input_first_valid) {
+    m.input_first_valid = 1;
+    m.input_first = cause;
+    m.input_mark = m.starts;
+  }
 }
 
 unsigned cal_ref_counter_lo(int index) {
@@ -133,10 +165,39 @@ unsigned cal_ref_sticky(void) {
 
 unsigned cal_ref_sticky_seen(void) { return m.sticky_seen; }
 
+unsigned cal_ref_sticky_allowed(void) {
+  unsigned allowed = m.sticky_moved;
+
+  if (m.frame_first_valid &&
+      (!m.input_first_valid || !seq_at_or_after(m.frame_first_seq, m.input_mark))) {
+    allowed |= 1u << m.frame_first;
+  }
+  if (m.input_first_valid) {
+    allowed |= 1u << m.input_first;
+  }
+  return allowed;
+}
+
 void cal_ref_sticky_clear(void) {
   m.sticky_valid = 0;
   m.sticky_first = 0;
   m.sticky_seen = 0;
+  m.sticky_moved = 0;
+  m.frame_first_valid = 0;
+  m.input_first_valid = 0;
+}
+
+int cal_ref_moved(unsigned from, unsigned to) {
+  if (from >= CAL_COUNTERS || to >= CAL_COUNTERS || m.counters[from] == 0) {
+    return CAL_REF_E_ARGUMENT;
+  }
+  m.counters[from]--;
+  m.counters[to]++;
+  if (to >= CAL_CAUSE_TRUNCATED && to <= CAL_CAUSE_PUNT_OVERFLOW) {
+    m.sticky_seen |= 1u << to;
+    m.sticky_moved |= 1u << to;
+  }
+  return 0;
 }
 
 /* SET-UP */
@@ -164,9 +225,9 @@ int cal_ref_init(unsigned ilm_entries) {
   memset(&m, 0, sizeof(m));
 
   m.entries = ilm_entries;
-  m.head = malloc(sizeof(int) * ilm_entries);
-  m.staged_stamp = calloc(ilm_entries, sizeof(unsigned));
-  m.staged_slot = calloc(ilm_entries, sizeof(int));
+  m.head = (int *)malloc(sizeof(int) * ilm_entries);
+  m.staged_stamp = (unsigned *)calloc(ilm_entries, sizeof(unsigned));
+  m.staged_slot = (int *)calloc(ilm_entries, sizeof(int));
   if (m.head == NULL || m.staged_stamp == NULL || m.staged_slot == NULL) {
     return CAL_REF_E_ARGUMENT;
   }
@@ -190,8 +251,8 @@ void cal_ref_config(unsigned etype, unsigned tag0, unsigned tag1, unsigned pipe_
 static int add_commit(void) {
   if (m.commit_count == m.commit_room) {
     int room = m.commit_room ? 2 * m.commit_room : 64;
-    commit_t *grown = realloc(m.commits, sizeof(commit_t) * (size_t)room);
-    int *grown_blocks = realloc(m.block_commits, sizeof(int) * (size_t)room);
+    commit_t *grown = (commit_t *)realloc(m.commits, sizeof(commit_t) * (size_t)room);
+    int *grown_blocks = (int *)realloc(m.block_commits, sizeof(int) * (size_t)room);
     if (grown != NULL) {
       m.commits = grown;
     }
@@ -209,7 +270,7 @@ static int add_commit(void) {
 static int add_version(int commit, unsigned index, const slot_t *slot) {
   if (m.version_count == m.version_room) {
     int room = m.version_room ? 2 * m.version_room : 1024;
-    version_t *grown = realloc(m.versions, sizeof(version_t) * (size_t)room);
+    version_t *grown = (version_t *)realloc(m.versions, sizeof(version_t) * (size_t)room);
     if (grown == NULL) {
       return -1;
     }
@@ -256,14 +317,20 @@ static void end_abort(void) {
 }
 
 /* COMMANDS */
-static int refuse_stage(int applied) {
-  static const unsigned precedence[] = {CAL_ERR_STAGE_RESERVED, CAL_ERR_STAGE_OUT_OF_BLOCK,
-                                        CAL_ERR_STAGE_LIMIT, CAL_ERR_REFUSED_POISONED};
+
+/*
+ * A poisoned transaction refuses with ERR_REFUSED_POISONED alone. Otherwise the
+ * first condition in the order reserved, out of block, limit sets its flag.
+ */
+static int refuse(int applied) {
+  static const unsigned precedence[] = {CAL_ERR_REFUSED_POISONED, CAL_ERR_STAGE_RESERVED,
+                                        CAL_ERR_STAGE_OUT_OF_BLOCK, CAL_ERR_STAGE_LIMIT,
+                                        CAL_ERR_BLOCK_AFTER_STAGE};
   unsigned flag = 0;
   int result;
   int i;
 
-  for (i = 0; i < 4 && flag == 0; i++) {
+  for (i = 0; i < 5 && flag == 0; i++) {
     if (applied & (int)precedence[i]) {
       flag = precedence[i];
     }
@@ -271,9 +338,6 @@ static int refuse_stage(int applied) {
   result = (int)flag | (applied << CAL_PUSH_CANDIDATE_SHIFT);
   if (!m.open_poisoned) {
     result |= CAL_PUSH_POISONS;
-  }
-  if ((applied & ~(int)flag) != 0) {
-    result |= CAL_PUSH_UNSURE;
   }
   m.err_flags |= flag;
   m.open_poisoned = 1;
@@ -290,7 +354,6 @@ static int do_stage(unsigned w0, unsigned w1, unsigned w2, unsigned w3) {
   slot_t slot;
   int position;
 
-  m.open_saw_stage = 1;
   if (in_block) {
     restage = m.staged_stamp[index] == m.open_stamp;
   }
@@ -307,8 +370,9 @@ static int do_stage(unsigned w0, unsigned w1, unsigned w2, unsigned w3) {
     applied |= CAL_ERR_REFUSED_POISONED;
   }
   if (applied != 0) {
-    return refuse_stage(applied);
+    return refuse(applied);
   }
+  m.open_saw_stage = 1;
 
   slot.swap_label = ((w0 >> 20) | (w1 << 12)) & LABEL_MASK;
   slot.push_label1 = (w1 >> 8) & LABEL_MASK;
@@ -331,32 +395,22 @@ static int do_stage(unsigned w0, unsigned w1, unsigned w2, unsigned w3) {
   return 0;
 }
 
-/*
- * A BLOCK after any STAGE of the transaction is refused, accepted or not. A
- * BLOCK into a transaction poisoned by another cause is taken, because no rule
- * refuses it. Both readings are flagged as open.
- */
+/* Every refused STAGE poisons, so only a taken STAGE can precede a BLOCK here. */
 static int do_block(unsigned w0) {
-  int result = 0;
+  int applied = 0;
 
   if (m.open_saw_stage) {
-    result = CAL_ERR_BLOCK_AFTER_STAGE | (CAL_ERR_BLOCK_AFTER_STAGE << CAL_PUSH_CANDIDATE_SHIFT);
-    if (!m.open_poisoned) {
-      result |= CAL_PUSH_POISONS;
-    }
-    if (m.open_count == 0 || m.open_poisoned) {
-      result |= CAL_PUSH_UNSURE;
-    }
-    m.err_flags |= CAL_ERR_BLOCK_AFTER_STAGE;
-    m.open_poisoned = 1;
-    return result;
+    applied |= CAL_ERR_BLOCK_AFTER_STAGE;
   }
   if (m.open_poisoned) {
-    result |= CAL_PUSH_UNSURE;
+    applied |= CAL_ERR_REFUSED_POISONED;
+  }
+  if (applied != 0) {
+    return refuse(applied);
   }
   m.open_has_block = 1;
   m.open_base = w0 & LABEL_MASK;
-  return result;
+  return 0;
 }
 
 int cal_ref_push(unsigned w0, unsigned w1, unsigned w2, unsigned w3, int refused_full) {
@@ -393,6 +447,8 @@ int cal_ref_push(unsigned w0, unsigned w1, unsigned w2, unsigned w3, int refused
     case CAL_OPC_ABORT:
       end_abort();
       return CAL_PUSH_ABORTS;
+    case CAL_OPC_NOP:
+      return 0;
     default:
       m.err_flags |= CAL_ERR_BAD_OPCODE;
       return (int)CAL_ERR_BAD_OPCODE;
@@ -734,7 +790,7 @@ int cal_ref_frame_buf(unsigned seq, const unsigned char *in, int in_len, int fla
       if (slot_for(seq, index, &slot) != 0) {
         return CAL_REF_E_BOUNDARY;
       }
-      /* Operations above SWAP_PUSH2 are taken as misses. */
+      /* Operations 5 to 7 are stored as given and miss like INVALID. */
       if (slot == NULL || slot->op == CAL_OP_INVALID || slot->op > CAL_OP_SWAP_PUSH2) {
         p.cause = CAL_CAUSE_ILM_MISS;
       } else if (slot->op == CAL_OP_POP && p.top_bottom && p.nibble != 4 && p.nibble != 6) {
@@ -789,7 +845,7 @@ int cal_ref_frame_buf(unsigned seq, const unsigned char *in, int in_len, int fla
       m.counters[CAL_COUNT_FORWARD_MAC_ERROR]++;
     }
   } else {
-    record_cause(p.cause);
+    record_frame_cause(p.cause, seq);
   }
 
   frame_id = in_len >= 4 ? get32(in, in_len - 4) : 0;
@@ -819,17 +875,12 @@ int cal_ref_out_byte(int index) {
 /* INPUT CONTRACT */
 void cal_ref_refused(unsigned cause) {
   if (cause == CAL_CAUSE_CONTRACT || cause == CAL_CAUSE_OVERFLOW) {
-    record_cause(cause);
+    record_input_cause(cause, (int)cause);
   }
 }
 
 void cal_ref_contract_event(void) {
-  m.counters[CAL_COUNT_CONTRACT_EVENT]++;
-  if (!m.sticky_valid) {
-    m.sticky_valid = 1;
-    m.sticky_first = CAL_CAUSE_CONTRACT;
-  }
-  m.sticky_seen |= 1u << CAL_CAUSE_CONTRACT;
+  record_input_cause(CAL_CAUSE_CONTRACT, CAL_COUNT_CONTRACT_EVENT);
 }
 
 /* Flags of segments that are not valid are ignored. */
@@ -853,15 +904,13 @@ unsigned cal_ref_beat(unsigned valid, unsigned start, unsigned end, unsigned emp
         event |= CAL_SEG_ABORT;
       }
       m.hunt_run_open = 0;
-      if (starts >= 3 || is_end) {
+      if (starts >= 3 || is_end || seg_empty != 0) {
         event |= CAL_SEG_REFUSE;
-        record_cause(CAL_CAUSE_CONTRACT);
+        cal_ref_refused(CAL_CAUSE_CONTRACT);
         m.contract_mode = is_end ? MODE_HUNT : MODE_REFUSED;
-      } else if (seg_empty != 0) {
-        event |= CAL_SEG_START | CAL_SEG_ABORT;
-        m.contract_mode = MODE_HUNT;
       } else {
         event |= CAL_SEG_START;
+        m.starts++;
         m.contract_mode = MODE_FRAME;
       }
     } else if (m.contract_mode == MODE_FRAME) {
@@ -869,12 +918,19 @@ unsigned cal_ref_beat(unsigned valid, unsigned start, unsigned end, unsigned emp
         event |= CAL_SEG_END;
         m.contract_mode = MODE_HUNT;
       } else if (seg_empty != 0) {
-        event |= CAL_SEG_ABORT;
+        /* The event counts at the violation, and the hunt that follows adds none. */
+        event |= CAL_SEG_ABORT | CAL_SEG_DISCARD | CAL_SEG_RUN;
+        cal_ref_contract_event();
         m.contract_mode = MODE_HUNT;
+        m.hunt_run_open = 1;
       }
     } else if (m.contract_mode == MODE_REFUSED) {
-      if (is_end || seg_empty != 0) {
+      if (is_end) {
         m.contract_mode = MODE_HUNT;
+      } else if (seg_empty != 0) {
+        event |= CAL_SEG_UNSURE;
+        m.contract_mode = MODE_HUNT;
+        m.hunt_run_open = 1;
       }
     } else {
       event |= CAL_SEG_DISCARD;

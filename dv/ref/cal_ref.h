@@ -31,6 +31,19 @@
  * The labels are those from the top of the output stack down to the first one
  * with S set, in decimal. A frame whose bottom label was popped lists none,
  * and so does a frame whose ethertype is not ETYPE.
+ *
+ * STICKY CAUSE
+ *
+ * Frames take their cause when they end at the editor, in number order, and
+ * refusals and contract events take theirs at the input. cal_ref_sticky()
+ * gives the first cause in the order of the calls, and
+ * cal_ref_sticky_allowed() the causes that STICKY may hold under the ordering
+ * rule (one bit where the order is decided). Clear the sticky cause only
+ * while no frame is in flight.
+ *
+ * cal_ref_moved() takes a timing-dependent outcome that the testbench read
+ * from the device, such as a punted frame counted as PUNT_OVERFLOW: one count
+ * moves from counter 'from' to counter 'to'.
  */
 #ifndef CAL_REF_H
 #define CAL_REF_H
@@ -62,6 +75,7 @@ extern "C" {
 #define CAL_COUNTERS 16
 
 /* COMMAND OPCODES AND SLOT OPERATIONS */
+#define CAL_OPC_NOP 0 /* dropped silently; 5 to 15 are dropped and flagged */
 #define CAL_OPC_BLOCK 1
 #define CAL_OPC_STAGE 2
 #define CAL_OPC_COMMIT 3
@@ -88,7 +102,6 @@ extern "C" {
 #define CAL_PUSH_COMMITS 0x200    /* COMMIT that publishes, boundary to follow */
 #define CAL_PUSH_ABORTS 0x400     /* COMMIT of a poisoned transaction, or ABORT */
 #define CAL_PUSH_POISONS 0x800    /* the open transaction became poisoned */
-#define CAL_PUSH_UNSURE 0x1000    /* the specification leaves the flag or status open */
 #define CAL_PUSH_CANDIDATE_SHIFT 16 /* every refusal condition that applied */
 
 /* FLAGS OF cal_ref_frame */
@@ -113,7 +126,8 @@ extern "C" {
 #define CAL_SEG_REFUSE 0x04  /* the frame starting here is refused whole as CONTRACT */
 #define CAL_SEG_ABORT 0x08   /* the open frame is aborted with CONTRACT */
 #define CAL_SEG_DISCARD 0x10 /* discarded while hunting */
-#define CAL_SEG_RUN 0x20     /* first segment of a hunting run, one contract event */
+#define CAL_SEG_RUN 0x20     /* one contract event counted here */
+#define CAL_SEG_UNSURE 0x40  /* nonzero empty in a refused frame, whose counting is open */
 
 /* LAST_STATE VALUES */
 #define CAL_STATE_NONE 0
@@ -158,7 +172,9 @@ unsigned cal_ref_counter_lo(int index);
 unsigned cal_ref_counter_hi(int index);
 unsigned cal_ref_sticky(void);
 unsigned cal_ref_sticky_seen(void);
+unsigned cal_ref_sticky_allowed(void);
 void cal_ref_sticky_clear(void);
+int cal_ref_moved(unsigned from, unsigned to);
 
 #ifdef __cplusplus
 }

@@ -672,13 +672,32 @@ static void test_refusals(void) {
   result = swap_entry(100, 200, 1);
   CHECK_EQ(result & 0xFFF, (int)CAL_ERR_REFUSED_POISONED);
   result = swap_entry(5, 200, 1);
-  CHECK_EQ(result & 0xFF, (int)CAL_ERR_STAGE_RESERVED);
-  CHECK(result & CAL_PUSH_UNSURE);
+  CHECK_EQ(result & 0xFFF, (int)CAL_ERR_REFUSED_POISONED);
+  CHECK_EQ(block(2000) & 0xFFF, (int)CAL_ERR_REFUSED_POISONED);
+  CHECK_EQ(cal_ref_open_status(), 1u << 16);
   CHECK_EQ(cal_ref_err_flags(), CAL_ERR_STAGE_RESERVED | CAL_ERR_REFUSED_POISONED);
   CHECK_EQ(commit(), CAL_PUSH_ABORTS);
   CHECK_EQ(cal_ref_last_state(), CAL_STATE_ABORTED);
   CHECK_EQ(swapped_label(0, 100), -1);
   CHECK_EQ(cal_ref_open_status(), 0);
+
+  /* Reserved and out of the block at once: the reserved flag alone */
+  cal_ref_err_clear(CAL_ERR_MASK);
+  CHECK_EQ(block(1000), 0);
+  CHECK_EQ(swap_entry(7, 200, 1) & 0xFFF, (int)CAL_ERR_STAGE_RESERVED | CAL_PUSH_POISONS);
+  CHECK_EQ(cal_ref_err_flags(), CAL_ERR_STAGE_RESERVED);
+  CHECK_EQ(cal_ref_open_status(), (1u << 16) | (1u << 17));
+  CHECK_EQ(abort_txn(), CAL_PUSH_ABORTS);
+  CHECK_EQ(cal_ref_base(), 0);
+  cal_ref_err_clear(CAL_ERR_MASK);
+
+  /* BLOCK after a STAGE in a poisoned transaction: poisoned alone */
+  CHECK_EQ(swap_entry(100, 200, 1), 0);
+  CHECK_EQ(swap_entry(4096, 200, 1) & 0xFFF, (int)CAL_ERR_STAGE_OUT_OF_BLOCK | CAL_PUSH_POISONS);
+  CHECK_EQ(block(0) & 0xFFF, (int)CAL_ERR_REFUSED_POISONED);
+  CHECK_EQ(cal_ref_err_flags(), CAL_ERR_STAGE_OUT_OF_BLOCK | CAL_ERR_REFUSED_POISONED);
+  CHECK_EQ(abort_txn(), CAL_PUSH_ABORTS);
+  cal_ref_err_clear(CAL_ERR_MASK);
 
   /* Label 16 is the first that can be staged */
   CHECK_EQ(swap_entry(16, 200, 1), 0);
@@ -698,6 +717,16 @@ static void test_refusals(void) {
   CHECK_EQ(commit(), CAL_PUSH_ABORTS);
   CHECK_EQ(cal_ref_err_flags(), CAL_ERR_STAGE_LIMIT);
 
+  /* Reserved and over the limit at once: the reserved flag alone */
+  cal_ref_err_clear(CAL_ERR_MASK);
+  for (label = 1000; label < 1256; label++) {
+    CHECK_EQ(swap_entry(label, label + 1, 1), 0);
+  }
+  CHECK_EQ(swap_entry(5, 1, 1) & 0xFFF, (int)CAL_ERR_STAGE_RESERVED | CAL_PUSH_POISONS);
+  CHECK_EQ(cal_ref_err_flags(), CAL_ERR_STAGE_RESERVED);
+  CHECK_EQ(abort_txn(), CAL_PUSH_ABORTS);
+  cal_ref_err_clear(CAL_ERR_MASK);
+
   /* The same 256 commit, the restaged one counted once */
   for (label = 1000; label < 1256; label++) {
     CHECK_EQ(swap_entry(label, label + 1, 1), 0);
@@ -710,7 +739,9 @@ static void test_refusals(void) {
 
   /* Unknown opcodes are dropped without poison */
   cal_ref_err_clear(CAL_ERR_MASK);
-  CHECK_EQ(cal_ref_push(0, 0, 0, 0, 0), (int)CAL_ERR_BAD_OPCODE);
+  CHECK_EQ(cal_ref_push(0, 0, 0, 0, 0), 0);
+  CHECK_EQ(cal_ref_err_flags(), 0);
+  CHECK_EQ(cal_ref_push(0, 0, 0, 0x50000000u, 0), (int)CAL_ERR_BAD_OPCODE);
   CHECK_EQ(cal_ref_push(0, 0, 0, 0xF0000000u, 0), (int)CAL_ERR_BAD_OPCODE);
   CHECK_EQ(cal_ref_open_status(), 0);
   CHECK_EQ(swap_entry(1300, 5, 1), 0);
@@ -722,6 +753,21 @@ static void test_refusals(void) {
   commit_at(2);
   CHECK_EQ(swapped_label(1, 1300), 5);
   CHECK_EQ(swapped_label(2, 1300), -1);
+
+  /* Operations 5 to 7 are taken and miss */
+  cal_ref_err_clear(CAL_ERR_MASK);
+  CHECK_EQ(swap_entry(1301, 9, 1), 0);
+  commit_at(3);
+  CHECK_EQ(stage(1301, 5, 9, 0, 0, 1, 0, 0, 0), 0);
+  CHECK_EQ(stage(1302, 6, 9, 0, 0, 1, 0, 0, 0), 0);
+  CHECK_EQ(stage(1303, 7, 9, 0, 0, 1, 0, 0, 0), 0);
+  CHECK_EQ(cal_ref_open_status(), 3);
+  CHECK_EQ(cal_ref_err_flags(), 0);
+  commit_at(4);
+  CHECK_EQ(swapped_label(3, 1301), 9);
+  CHECK_EQ(swapped_label(4, 1301), -1);
+  CHECK_EQ(swapped_label(4, 1302), -1);
+  CHECK_EQ(swapped_label(4, 1303), -1);
 }
 
 static void test_push_full(void) {
@@ -767,6 +813,9 @@ static unsigned beat(unsigned valid, unsigned start, unsigned end, const unsigne
 static void test_contract(void) {
   static const unsigned end_empty[] = {0, 31, 0, 0};
   static const unsigned early_empty[] = {0, 4, 0, 0};
+  static const unsigned late_empty[] = {0, 0, 0, 9};
+  static const unsigned start_empty[] = {2, 0, 0, 0};
+  static const unsigned second_start_empty[] = {0, 3, 0, 0};
 
   fresh();
 
@@ -799,10 +848,102 @@ static void test_contract(void) {
   CHECK_EQ(beat(0x3, 0x3, 0x0, NULL), CAL_SEG_START | ((CAL_SEG_ABORT | CAL_SEG_START) << 8));
   CHECK_EQ(beat(0x1, 0x0, 0x1, NULL), CAL_SEG_END);
 
-  /* Nonzero empty without end: abort, then hunt */
+  /* Nonzero empty without end: abort before it, one event there, then a quiet hunt */
   CHECK_EQ(beat(0x7, 0x1, 0x0, early_empty),
-           CAL_SEG_START | (CAL_SEG_ABORT << 8) | ((CAL_SEG_DISCARD | CAL_SEG_RUN) << 16));
+           CAL_SEG_START | ((CAL_SEG_ABORT | CAL_SEG_DISCARD | CAL_SEG_RUN) << 8) |
+               (CAL_SEG_DISCARD << 16));
   CHECK_EQ(cal_ref_counter_lo(CAL_COUNT_CONTRACT_EVENT), 3);
+  CHECK_EQ(beat(0xF, 0x0, 0x8, NULL), CAL_SEG_DISCARD * 0x01010101u);
+  CHECK_EQ(cal_ref_counter_lo(CAL_COUNT_CONTRACT_EVENT), 3);
+
+  /* The same in the last segment of a beat, with nothing of the frame after it */
+  CHECK_EQ(beat(0xC, 0x4, 0x0, late_empty),
+           (CAL_SEG_START << 16) | ((unsigned)(CAL_SEG_ABORT | CAL_SEG_DISCARD | CAL_SEG_RUN) << 24));
+  CHECK_EQ(cal_ref_counter_lo(CAL_COUNT_CONTRACT_EVENT), 4);
+  CHECK_EQ(beat(0x3, 0x1, 0x2, NULL), CAL_SEG_START | (CAL_SEG_END << 8));
+  CHECK_EQ(cal_ref_counter_lo(CAL_COUNT_CONTRACT_EVENT), 4);
+
+  /* Start segment with nonzero empty and no end: refused, its body discarded */
+  CHECK_EQ(beat(0x3, 0x1, 0x0, start_empty), CAL_SEG_REFUSE);
+  CHECK_EQ(cal_ref_counter_lo(CAL_CAUSE_CONTRACT), 3);
+  CHECK_EQ(beat(0x3, 0x0, 0x2, NULL), 0);
+  CHECK_EQ(cal_ref_counter_lo(CAL_COUNT_CONTRACT_EVENT), 4);
+  CHECK_EQ(beat(0x1, 0x0, 0x0, NULL), CAL_SEG_DISCARD | CAL_SEG_RUN);
+  CHECK_EQ(cal_ref_counter_lo(CAL_COUNT_CONTRACT_EVENT), 5);
+
+  /* A refused start inside a frame still aborts that frame */
+  CHECK_EQ(beat(0x3, 0x3, 0x0, second_start_empty),
+           CAL_SEG_START | ((CAL_SEG_ABORT | CAL_SEG_REFUSE) << 8));
+  CHECK_EQ(cal_ref_counter_lo(CAL_CAUSE_CONTRACT), 4);
+
+  /* Invalid segments carry no flags */
+  CHECK_EQ(beat(0x0, 0xF, 0xF, start_empty), 0);
+  CHECK_EQ(beat(0x1, 0x0, 0x1, NULL), 0);
+  CHECK_EQ(cal_ref_counter_lo(CAL_COUNT_CONTRACT_EVENT), 5);
+}
+
+/*
+ * Frames take their cause in number order when they end at the editor, and a
+ * refusal or contract event may come before a frame that started earlier.
+ */
+static void test_sticky_order(void) {
+  static const unsigned one_segment_empty[] = {0, 0, 0, 0};
+  frame_t miss_frame;
+  frame_t ttl_frame;
+  result_t result;
+  unsigned miss_stack[] = {label_word(102, 0, 1, 64)};
+  unsigned ttl_stack[] = {label_word(100, 0, 1, 1)};
+
+  fresh();
+  mpls(&miss_frame, 64, 0, miss_stack, 1, 0x45);
+  mpls(&ttl_frame, 64, 0, ttl_stack, 1, 0x45);
+  CHECK_EQ(cal_ref_sticky_allowed(), 0);
+
+  /* Two frames, no input event: the earlier number */
+  CHECK_EQ(beat(0xF, 0x5, 0xA, NULL), CAL_SEG_START | (CAL_SEG_END << 8) | (CAL_SEG_START << 16) |
+                                          (CAL_SEG_END << 24));
+  run(0, &miss_frame, 0, &result);
+  run(1, &ttl_frame, 0, &result);
+  CHECK_EQ(cal_ref_sticky(), 0x80000000u | CAL_CAUSE_ILM_MISS);
+  CHECK_EQ(cal_ref_sticky_allowed(), 1u << CAL_CAUSE_ILM_MISS);
+
+  /* A contract event after frames 2 and 3 started: frame 2 or the event */
+  cal_ref_sticky_clear();
+  CHECK_EQ(beat(0xF, 0x5, 0xA, NULL), CAL_SEG_START | (CAL_SEG_END << 8) | (CAL_SEG_START << 16) |
+                                          (CAL_SEG_END << 24));
+  CHECK_EQ(beat(0x1, 0x0, 0x0, NULL), CAL_SEG_DISCARD | CAL_SEG_RUN);
+  CHECK_EQ(cal_ref_sticky_allowed(), 1u << CAL_CAUSE_CONTRACT);
+  run(2, &ttl_frame, 0, &result);
+  run(3, &miss_frame, 0, &result);
+  CHECK_EQ(cal_ref_sticky_allowed(), (1u << CAL_CAUSE_CONTRACT) | (1u << CAL_CAUSE_TTL_EXPIRED));
+
+  /* A refusal before frame 4 starts: the refusal alone */
+  cal_ref_sticky_clear();
+  CHECK_EQ(beat(0x1, 0x1, 0x1, one_segment_empty), CAL_SEG_REFUSE);
+  CHECK_EQ(beat(0x3, 0x1, 0x2, NULL), CAL_SEG_START | (CAL_SEG_END << 8));
+  run(4, &ttl_frame, 0, &result);
+  CHECK_EQ(cal_ref_sticky_allowed(), 1u << CAL_CAUSE_CONTRACT);
+  CHECK_EQ(cal_ref_sticky(), 0x80000000u | CAL_CAUSE_CONTRACT);
+
+  /* A forwarded frame names no cause */
+  cal_ref_sticky_clear();
+  CHECK_EQ(swap_entry(100, 200, 1), 0);
+  commit_at(5);
+  miss_stack[0] = label_word(100, 0, 1, 64);
+  mpls(&miss_frame, 64, 0, miss_stack, 1, 0x45);
+  run(5, &miss_frame, CAL_FRAME_MAC_ERROR, &result);
+  CHECK_EQ(result.action, CAL_ACT_FORWARD);
+  CHECK_EQ(cal_ref_sticky(), 0);
+  CHECK_EQ(cal_ref_sticky_allowed(), 0);
+
+  /* Outcomes the testbench reads from the device */
+  run(6, &ttl_frame, 0, &result);
+  CHECK_EQ(cal_ref_counter_lo(CAL_CAUSE_TTL_EXPIRED), 4);
+  CHECK_EQ(cal_ref_moved(CAL_CAUSE_TTL_EXPIRED, CAL_CAUSE_PUNT_OVERFLOW), 0);
+  CHECK_EQ(cal_ref_counter_lo(CAL_CAUSE_TTL_EXPIRED), 3);
+  CHECK_EQ(cal_ref_counter_lo(CAL_CAUSE_PUNT_OVERFLOW), 1);
+  CHECK_EQ(cal_ref_sticky_allowed(), (1u << CAL_CAUSE_TTL_EXPIRED) | (1u << CAL_CAUSE_PUNT_OVERFLOW));
+  CHECK_EQ(cal_ref_moved(CAL_CAUSE_OVERFLOW, CAL_CAUSE_PUNT_OVERFLOW), CAL_REF_E_ARGUMENT);
 }
 
 /* EXPECTED STACK LINES */
@@ -1014,6 +1155,7 @@ int main(void) {
   test_refusals();
   test_push_full();
   test_contract();
+  test_sticky_order();
   test_expect_line();
   test_random_history();
   test_arguments();

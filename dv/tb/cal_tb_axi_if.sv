@@ -25,7 +25,8 @@ interface cal_tb_axi_if (
 
   clocking master_cb @(posedge clk);
     default input #1step output #1;
-    output awvalid, awaddr, awprot, wvalid, wdata, wstrb, bready, arvalid, araddr, arprot, rready;
+    output awaddr, awprot, wdata, wstrb, araddr, arprot;
+    inout awvalid, wvalid, bready, arvalid, rready;  // sampled back for the handshake
     input awready, wready, bvalid, bresp, arready, rvalid, rdata, rresp, rst;
   endclocking
 

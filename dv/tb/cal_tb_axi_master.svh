@@ -29,6 +29,9 @@ class cal_tb_axi_master;
     $fatal(1, "TEST FAILED: register port hangs");
   endtask
 
+  // A transfer counts only where valid and ready were both sampled high at one edge. A drive
+  // issued from another clocking block's process can land an edge late, and a ready that is
+  // already high must not complete a transfer the slave never saw.
   task write_raw(bit [11:0] addr, bit [31:0] data, bit [3:0] strb, output bit [1:0] resp);
     bit address_done = 0;
     bit data_done = 0;
@@ -41,11 +44,11 @@ class cal_tb_axi_master;
     vif.master_cb.wstrb <= strb;
     while (!(address_done && data_done)) begin
       @(vif.master_cb);
-      if (!address_done && vif.master_cb.awready) begin
+      if (!address_done && vif.master_cb.awvalid && vif.master_cb.awready) begin
         address_done = 1;
         vif.master_cb.awvalid <= 1'b0;
       end
-      if (!data_done && vif.master_cb.wready) begin
+      if (!data_done && vif.master_cb.wvalid && vif.master_cb.wready) begin
         data_done = 1;
         vif.master_cb.wvalid <= 1'b0;
       end
@@ -57,7 +60,7 @@ class cal_tb_axi_master;
     do begin
       @(vif.master_cb);
       if (++waited > timeout) hang($sformatf("write response of 0x%03h", addr));
-    end while (!vif.master_cb.bvalid);
+    end while (!(vif.master_cb.bvalid && vif.master_cb.bready));
     resp = vif.master_cb.bresp;
     vif.master_cb.bready <= 1'b0;
     writes++;
@@ -71,7 +74,7 @@ class cal_tb_axi_master;
     do begin
       @(vif.master_cb);
       if (++waited > timeout) hang($sformatf("read of 0x%03h", addr));
-    end while (!vif.master_cb.arready);
+    end while (!(vif.master_cb.arvalid && vif.master_cb.arready));
     vif.master_cb.arvalid <= 1'b0;
     repeat ($urandom_range(ready_delay)) @(vif.master_cb);
     vif.master_cb.rready <= 1'b1;
@@ -79,7 +82,7 @@ class cal_tb_axi_master;
     do begin
       @(vif.master_cb);
       if (++waited > timeout) hang($sformatf("read data of 0x%03h", addr));
-    end while (!vif.master_cb.rvalid);
+    end while (!(vif.master_cb.rvalid && vif.master_cb.rready));
     data = vif.master_cb.rdata;
     resp = vif.master_cb.rresp;
     vif.master_cb.rready <= 1'b0;

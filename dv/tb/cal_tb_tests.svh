@@ -625,6 +625,8 @@ function automatic cal_tb_test cal_tb_create_test(string name, cal_tb_env env);
     "txn_status_views": return cal_tb_create_txn_test(name, env);
     "txn_new_label": return cal_tb_create_txn_test(name, env);
     "txn_sweep_length": return cal_tb_create_txn_test(name, env);
+    "txn_push_full": return cal_tb_create_txn_test(name, env);
+    "txn_murphi": return cal_tb_create_txn_test(name, env);
     "txn_update_rate": return cal_tb_create_txn_test(name, env);
     "txn_commit_latency": return cal_tb_create_txn_test(name, env);
     default: return null;

@@ -927,18 +927,18 @@ class cal_tb_exc_registers_test extends cal_tb_exc_test;
         data_sent = 1;
       end
       @(vif.master_cb);
-      if (address_sent && !address_done && vif.master_cb.awready) begin
+      if (address_sent && !address_done && vif.master_cb.awvalid && vif.master_cb.awready) begin
         address_done = 1;
         vif.master_cb.awvalid <= 1'b0;
       end
-      if (data_sent && !data_done && vif.master_cb.wready) begin
+      if (data_sent && !data_done && vif.master_cb.wvalid && vif.master_cb.wready) begin
         data_done = 1;
         vif.master_cb.wvalid <= 1'b0;
       end
       if (++waited > env.axi.timeout) env.axi.hang($sformatf("split write of 0x%03h", address));
     end
     vif.master_cb.bready <= 1'b1;
-    do @(vif.master_cb); while (!vif.master_cb.bvalid);
+    do @(vif.master_cb); while (!(vif.master_cb.bvalid && vif.master_cb.bready));
     resp = vif.master_cb.bresp;
     vif.master_cb.bready <= 1'b0;
     env.axi.lock.put();
@@ -1096,16 +1096,15 @@ class cal_tb_exc_registers_test extends cal_tb_exc_test;
     end
     env.commands.check_status();
 
-    // Opcode 0 is unknown as well
+    // Opcode 0 is a no-operation, dropped without a flag
     env.axi.write_ok(REG_CMD0, 0);
     env.axi.write_ok(REG_CMD1, 0);
     env.axi.write_ok(REG_CMD2, 0);
     env.axi.write(REG_CMD3, 32'h0000_0000, resp);
     void'(cal_ref_push(0, 0, 0, 0, 0));
     wait_cycles(64);
-    expect_read(REG_ERR_FLAGS, ERR_BAD_OPCODE, "after opcode 0");
-    env.axi.write_ok(REG_ERR_FLAGS, ERR_BAD_OPCODE);
-    cal_ref_err_clear(ERR_BAD_OPCODE);
+    expect_read(REG_ERR_FLAGS, 0, "after opcode 0");
+    env.commands.check_status();
 
     // A write-one-to-clear byte without its strobe clears nothing
     env.axi.write(REG_CMD3, 32'hF000_0000, resp);

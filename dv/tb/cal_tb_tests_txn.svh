@@ -23,6 +23,7 @@ class cal_tb_txn_test extends cal_tb_test;
   bit keep_sent;
   bit traffic_on;
   cal_tb_frame sent[$];
+  event burst_released;       // two or more frames handed to the driver at once
 
   // Labels handed out so far, so sets stay disjoint
   bit taken[int unsigned];
@@ -69,12 +70,15 @@ class cal_tb_txn_test extends cal_tb_test;
       budget += pace;
       if (budget > cap) budget = cap;
       if (budget >= want) begin
+        int released = 0;
         while (traffic_on && env.driver.pending.size() < burst_frames && budget > 0.0) begin
           frame = traffic_frame();
           budget -= real'(frame.data.size() + LINE_OVERHEAD);
           env.driver.pending.push_back(frame);
           if (keep_sent) sent.push_back(frame);
+          released++;
         end
+        if (released > 1) ->burst_released;
         want = real'($urandom_range(burst_frames, 1) * (min_len + LINE_OVERHEAD));
       end
       @(env.ctl.cb);
@@ -203,6 +207,9 @@ class cal_tb_txn_test extends cal_tb_test;
     bit address_done = 0;
     bit data_done = 0;
     int waited = 0;
+
+    // Start from a clocking event, or a call made in the cycle of an edge can see that edge's ready
+    @(env.axi.vif.master_cb);
     env.axi.vif.master_cb.awvalid <= 1'b1;
     env.axi.vif.master_cb.awaddr <= addr;
     env.axi.vif.master_cb.wvalid <= 1'b1;
@@ -980,6 +987,259 @@ class cal_tb_txn_sweep_length_test extends cal_tb_txn_test;
   endtask
 endclass
 
+// PUSH TO A FULL FIFO
+// The FIFO cannot drain during the clear sweep, so sixteen pushes fill it and the seventeenth is
+// refused. The transaction open after the FIFO's last command is poisoned: the staging one when a
+// STAGE is last, the next one when a COMMIT is last. Pushes stay refused until ERR_PUSH_FULL is cleared.
+class cal_tb_txn_push_full_test extends cal_tb_txn_test;
+  localparam int unsigned ERR_PUSH_FULL_FLAG = 32'h01;
+
+  function new(cal_tb_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    min_len = 64;
+    max_len = 200;
+  endfunction
+
+  task fill(int unsigned labels[$], int tail_kind, int unsigned marker, output int unsigned committed);
+    bit [31:0] status;
+    int unsigned txn;
+    int result;
+    env.commands.allow_full = 1;
+    committed = 32'hFFFF_FFFF;
+    case (tail_kind)
+      0: stage_labels(labels[0:15], marker);
+      1: begin
+        stage_labels(labels[0:14], marker);
+        committed = cal_ref_open_id();
+        commit_push(txn, result);
+      end
+      default: begin
+        stage_labels(labels[0:5], marker);
+        committed = cal_ref_open_id();
+        commit_push(txn, result);
+        stage_labels(labels[6:14], marker + 1);
+      end
+    endcase
+    read_reg(REG_CMD_STATUS, status);
+    if (!status[16]) env.scoreboard.fail("the sweep ended before the FIFO was full");
+    else if (status[4:0] != COMMAND_FIFO_DEPTH || !status[8])
+      env.scoreboard.fail($sformatf("CMD_STATUS 0x%08h after sixteen pushes during the sweep", status));
+
+    // Refused, then refused again while the flag stands
+    stage_labels(labels[16:17], marker + 2);
+    if ((cal_ref_err_flags() & ERR_PUSH_FULL_FLAG) == 0) env.scoreboard.fail("push to a full FIFO not refused");
+    env.commands.allow_full = 0;
+  endtask
+
+  virtual task body();
+    int unsigned labels[$];
+    int unsigned committed;
+    int unsigned txn;
+    int result;
+    set_block(0);
+    pick_in_block(18, labels);
+    set_traffic(labels);
+    start_traffic();
+    for (int round = 0; round < 3; round++) begin
+      if (round > 0) reset_dut(4, 0);
+      fill(labels, round, 16'h100 * (round + 1), committed);
+      env.wait_sweep();
+      if (committed != 32'hFFFF_FFFF) finish(committed, REF_PUSH_COMMITS);
+      env.commands.check_status();
+      env.commands.clear_errors(ERR_PUSH_FULL_FLAG);
+
+      // The poisoned transaction refuses a STAGE and its COMMIT aborts
+      stage_refused(labels[0], ERR_REFUSED_POISONED, 0);
+      commit_push(txn, result);
+      expect_abort(txn, result);
+      env.commands.check_status();
+      env.commands.clear_errors(ERR_ALL);
+      stage_labels(labels, 16'h100 * (round + 1) + 8);
+      commit_wait();
+      wait_cycles(200);
+    end
+    stop_traffic();
+    env.commands.check_status();
+  endtask
+endclass
+
+// MURPHI COUNTEREXAMPLES
+// Each case replays at the top level a counterexample that the transaction models found against a
+// faulty engine, chosen by +ce=N. The top level cannot hold a pipe, so frames are kept in flight by
+// bursts of short frames on one entry and its word neighbour, and commands are queued behind a long
+// retire pass or written at the start of a burst. CE6 is txn_push_full.
+class cal_tb_txn_murphi_test extends cal_tb_txn_test;
+  int ce = 1;
+  int rounds = 24;
+  int unsigned entry;
+  int unsigned neighbour;
+  int unsigned filler[$];
+  int folds;                  // restages seen done while the transaction before was still COMMITTED
+
+  function new(cal_tb_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    min_len = 64;
+    max_len = 96;
+    shortest_percent = 70;
+    burst_frames = 16;
+  endfunction
+
+  function bit [127:0] stage_command(int unsigned label, int unsigned marker);
+    cal_tb_entry content = env.random_entry(label, all_ops, marker);
+    return content.command();
+  endfunction
+
+  // COMMIT or ABORT that rewrites only CMD3, so it follows the STAGE before it by a few cycles
+  function bit [127:0] short_command(int opcode);
+    return {4'(opcode), 28'd0, written[2], written[1], written[0]};
+  endfunction
+
+  // A long transaction whose retire pass holds back the commands pushed after it
+  task long_commit(int unsigned marker, bit with_entry, output int unsigned txn, output int result);
+    stage_labels(filler, marker);
+    if (with_entry) stage_labels('{entry}, marker + 1);
+    commit_push(txn, result);
+  endtask
+
+  // CE1: an empty COMMIT flips the tag and a STAGE of the busy entry waits behind it. The STAGE
+  // must wait until every frame below the empty commit's boundary has read.
+  task stage_after_empty_commit(int round);
+    int unsigned long_txn;
+    int unsigned empty_txn;
+    int unsigned txn;
+    int long_result;
+    int empty_result;
+    int result;
+    long_commit(16'h100 + 4 * round, 0, long_txn, long_result);
+    commit_push(empty_txn, empty_result);
+    stage_labels('{entry}, 16'h102 + 4 * round);
+    finish(long_txn, long_result);
+    finish(empty_txn, empty_result);
+    commit_push(txn, result);
+    finish(txn, result);
+  endtask
+
+  // CE2: a COMMIT right behind a STAGE while the stage write still waits for a write slot
+  task commit_behind_stage(int round);
+    int unsigned txn;
+    int result;
+    longint accepted;
+    wait_quiet(0);
+    push_at(stage_command(entry, 16'h200 + round), 0, 0, result, accepted);
+    if (round % 2 == 1) push_at(stage_command(neighbour, 16'h280 + round), 0, 1, result, accepted);
+    txn = cal_ref_open_id();
+    push_at(short_command(OPCODE_COMMIT), 0, 1, result, accepted);
+    finish(txn, result);
+  endtask
+
+  // CE3, CE4 and CE5: the next transaction restages the entry while the retire pass has not reached
+  // it, so the stage folds it. Its frames must keep the committed slot after the fold, the retire
+  // pass must skip it, and an ABORT must wait for the retire and leave the committed content.
+  task fold(int round, bit wait_after_fold, bit abort);
+    int unsigned long_txn;
+    int unsigned txn;
+    int long_result;
+    int result;
+    long_commit(16'h300 + 4 * round, 1, long_txn, long_result);
+    stage_labels('{entry}, 16'h302 + 4 * round);
+    if (!abort) watch_fold();
+    if (abort) begin
+      abort_push(txn, result);
+      finish(long_txn, long_result);
+      expect_abort(txn, result);
+      return;
+    end
+    finish(long_txn, long_result);
+    if (wait_after_fold) wait_cycles(400);
+    commit_push(txn, result);
+    finish(txn, result);
+  endtask
+
+  // The restage has run once the FIFO is empty, and it folded if the retire pass was still going
+  task watch_fold();
+    bit [31:0] status;
+    bit [31:0] state;
+    int waited = 0;
+    do begin
+      read_reg(REG_CMD_STATUS, status);
+      read_reg(REG_LAST_STATE, state);
+      waited += 8;
+    end while (status[4:0] != 0 && waited < env.commands.end_timeout);
+    if (state[1:0] == STATE_COMMITTED) folds++;
+  endtask
+
+  // CE7 and CE8: single-entry commits, back to back or written as a burst of frames starts, so that
+  // frames are bound in the cycle of the tag flip and the last frames below a boundary queue in
+  // their key FIFO while the retire pass waits for them
+  task single_commit(int round, bit at_burst);
+    int unsigned txn;
+    int result;
+    longint accepted;
+    if (at_burst) wait_quiet(0);
+    push_at(stage_command(entry, 16'h700 + round), 0, 0, result, accepted);
+    if (at_burst) begin
+      wait_quiet(0);
+      @(burst_released);
+    end
+    txn = cal_ref_open_id();
+    push_at(short_command(OPCODE_COMMIT), 0, 1, result, accepted);
+    finish(txn, result);
+  endtask
+
+  virtual task body();
+    int value;
+    if ($value$plusargs("ce=%d", value)) ce = value;
+    if (ce == 2 || ce >= 7) rounds = 64;
+    if ($value$plusargs("rounds=%d", value)) rounds = value;
+    set_block(0);
+    env.wait_sweep();
+    entry = 8 * $urandom_range(env.ilm_entries / 8 - 1, 2) + $urandom_range(6);
+    neighbour = entry + 1;
+    taken[entry] = 1;
+    taken[neighbour] = 1;
+    pick_in_block(48, filler);
+    stage_labels('{entry, neighbour}, 1);
+    commit_wait();
+    set_traffic('{entry, entry, entry, neighbour});
+    start_traffic();
+    wait_cycles(200);
+
+    for (int round = 0; round < rounds; round++) begin
+      case (ce)
+        1: stage_after_empty_commit(round);
+        2: commit_behind_stage(round);
+        3: fold(round, 0, 0);
+        4: fold(round, 1, 0);
+        5: fold(round, 0, 1);
+        7: single_commit(round, 0);
+        8: single_commit(round, 1);
+        default: begin
+          env.scoreboard.fail($sformatf("no counterexample %0d", ce));
+          break;
+        end
+      endcase
+    end
+
+    if (ce == 3 || ce == 4) begin
+      $display("%s: %0d of %0d restages done while the transaction before was still COMMITTED", env.test_name,
+               folds, rounds);
+      if (folds == 0) env.scoreboard.fail("no restage ran during a retire pass");
+    end
+
+    wait_cycles(300);
+    stop_traffic();
+    env.commands.check_status();
+  endtask
+endclass
+
 // UPDATE RATE UNDER FULL TRAFFIC
 // 64-byte frames at 400 Gb/s read a pool of labels while transactions of +txn_size entries on other
 // labels are pushed back to back. Pushes skip command words that did not change, and the FIFO
@@ -1087,7 +1347,8 @@ endclass
 // Transactions of 0 to 256 entries, some with a BLOCK, under 64-byte traffic at 400 Gb/s. Each COMMIT
 // is written once the FIFO is empty and the last transaction RETIRED, so it reaches the head at
 // once. The figure runs from the cycle the CMD3 write is accepted to the cycle a LAST_ID read returns
-// the new identifier, which bounds the latency of the boundary latch from above.
+// the new identifier, plus one because LAST_ID moves at the tag flip and the boundary is latched in
+// the next cycle. It bounds the latency of the boundary latch from above.
 class cal_tb_txn_latency_test extends cal_tb_txn_test;
   int commits = 24;
 
@@ -1145,13 +1406,13 @@ class cal_tb_txn_latency_test extends cal_tb_txn_test;
           break;
         end
       end
-      latency = int'(env.cycle - accepted);
+      latency = int'(env.cycle - accepted) + 1;
       total += latency;
       if (latency > worst) worst = latency;
       finish(txn, result);
     end
 
-    $display("COMMIT_LATENCY max_cycles=%0d mean_cycles=%0.1f commits=%0d (upper bound: CMD3 write accepted with the FIFO empty and the last transaction RETIRED, to the LAST_ID read that shows the commit)",
+    $display("COMMIT_LATENCY max_cycles=%0d mean_cycles=%0.1f commits=%0d (upper bound: CMD3 write accepted with the FIFO empty and the last transaction RETIRED, to the LAST_ID read that shows the commit, plus the cycle from tag flip to boundary latch)",
              worst, real'(total) / commits, commits);
     if (worst > COMMIT_LATENCY_TARGET)
       env.scoreboard.fail($sformatf("commit latency up to %0d cycles, above %0d", worst, COMMIT_LATENCY_TARGET));
@@ -1173,6 +1434,8 @@ function automatic cal_tb_test cal_tb_create_txn_test(string name, cal_tb_env en
   cal_tb_txn_status_test status;
   cal_tb_txn_new_label_test new_label;
   cal_tb_txn_sweep_length_test sweep_length;
+  cal_tb_txn_push_full_test push_full;
+  cal_tb_txn_murphi_test murphi;
   cal_tb_txn_rate_test rate;
   cal_tb_txn_latency_test latency;
   case (name)
@@ -1186,6 +1449,8 @@ function automatic cal_tb_test cal_tb_create_txn_test(string name, cal_tb_env en
     "txn_status_views": begin status = new(env); return status; end
     "txn_new_label": begin new_label = new(env); return new_label; end
     "txn_sweep_length": begin sweep_length = new(env); return sweep_length; end
+    "txn_push_full": begin push_full = new(env); return push_full; end
+    "txn_murphi": begin murphi = new(env); return murphi; end
     "txn_update_rate": begin rate = new(env); return rate; end
     "txn_commit_latency": begin latency = new(env); return latency; end
     default: return null;
