@@ -38,13 +38,8 @@ module cal_exception
 
   typedef logic [OUTCOME_PTR_W-1:0] outcome_ptr_t;
 
-  // PUNT LANES INPUT REGISTER
-  logic         [        SEGS-1:0]            lane_valid_q;
-  cal_seg_t     [        SEGS-1:0]            lane_seg_q;
-  cal_cause_e   [        SEGS-1:0]            lane_cause_q;
-  cal_seg_t     [        SEGS-1:0]            lane_seg;
-
   // PUNT QUEUE
+  cal_cause_e   [        SEGS-1:0]            lane_cause;
   logic         [        SEGS-1:0]            end_valid;
   logic         [        SEGS-1:0]            end_overflow;
 
@@ -75,41 +70,27 @@ module cal_exception
   cal_cause_e                                 first_cause_q;
 
   // COUNTERS AND STICKY
+  // verilator lint_off UNUSEDSIGNAL
+  // Read only by the bound checker
   logic         [NUM_COUNTERS-1:0][CNT_W-1:0] counter;
+  // verilator lint_on UNUSEDSIGNAL
   logic                                       sticky_valid_q;
   cal_cause_e                                 sticky_cause_q;
   logic         [       CNT_W-1:0]            cnt_value_q;
 
-  // PUNT LANES INPUT REGISTER
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      lane_valid_q <= '0;
-    end else begin
-      for (int s = 0; s < SEGS; s++) begin
-        lane_valid_q[s] <= punt_lanes.seg[s].valid;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int s = 0; s < SEGS; s++) begin
-      lane_seg_q[s]   <= punt_lanes.seg[s];
-      lane_cause_q[s] <= cal_cause_e'(punt_lanes.meta[s].cause);
-    end
-  end
-
+  // PUNT QUEUE
+  // The queue registers the lanes after decoding them
   always_comb begin
     for (int s = 0; s < SEGS; s++) begin
-      lane_seg[s]       = lane_seg_q[s];
-      lane_seg[s].valid = lane_valid_q[s];
+      lane_cause[s] = cal_cause_e'(punt_lanes.meta[s].cause);
     end
   end
 
   cal_punt_queue u_queue (
       .clk         (clk),
       .rst         (rst),
-      .lane_seg    (lane_seg),
-      .lane_cause  (lane_cause_q),
+      .lane_seg    (punt_lanes.seg),
+      .lane_cause  (lane_cause),
       .end_valid   (end_valid),
       .end_overflow(end_overflow),
       .punt_bus    (punt_bus)
