@@ -5,7 +5,7 @@ package cal_tb_pkg;
   localparam int SEGMENTS = 4;
   localparam int SEGMENT_BYTES = 32;
   localparam int MAX_FRAME = 9216;
-  localparam int WIRE_OVERHEAD = 24;  // preamble, gap and FCS of a frame on the wire
+  localparam int WIRE_OVERHEAD = 20;  // preamble and gap a frame, as the throughput figures count
   localparam real CLOCK_NS = 1.876;
 
   // REGISTERS

@@ -666,8 +666,7 @@ class cal_tb_edit_throughput_test extends cal_tb_edit_test;
     int frames_in;
     int frames_out;
 
-    // The driver charges 24 bytes a frame, so its rate is scaled to the 20 bytes of the target
-    env.driver.rate_gbps = LINE_GBPS * real'(size + WIRE_OVERHEAD) / real'(size + LINE_OVERHEAD);
+    env.driver.rate_gbps = LINE_GBPS;
     if (count < 24) count = 24;
     for (int i = 0; i < count; i++) begin
       list.push_back(random_frame(size, any_label()));

@@ -186,7 +186,11 @@ class cal_tb_txn_test extends cal_tb_test;
   // Wait for the end of a transaction and hand its boundary to the model
   task finish(int unsigned txn, int result);
     env.commands.finish(txn, result);
-    if ((result & REF_PUSH_COMMITS) != 0) boundaries.push_back(env.commands.last_boundary);
+    if ((result & REF_PUSH_COMMITS) != 0) begin
+      boundaries.push_back(env.commands.last_boundary);
+      if (env.scoreboard.verbose)
+        $display("[%0d] transaction %0d boundary %0d", env.cycle, txn, env.commands.last_boundary);
+    end
   endtask
 
   task commit_wait();
@@ -243,14 +247,9 @@ class cal_tb_txn_test extends cal_tb_test;
   // and only those that differ from the last value written when lean is set.
   task push_at(bit [127:0] command, longint target, bit lean, output int result, output longint accepted);
     bit [1:0] resp;
+    if (!lean) written_known = '{default: 0};
+    preload(command);
     env.axi.lock.get();
-    for (int w = 0; w < 3; w++) begin
-      if (lean && written_known[w] && written[w] == command[32*w+:32]) continue;
-      env.axi.write_raw(12'(REG_CMD0 + 4 * w), command[32*w+:32], 4'hF, resp);
-      if (resp != RESP_OKAY) env.scoreboard.fail($sformatf("CMD%0d write refused", w));
-      written[w] = command[32*w+:32];
-      written_known[w] = 1;
-    end
     while (env.cycle < target) @(env.ctl.cb);
     result = cal_ref_push(command[31:0], command[63:32], command[95:64], command[127:96], 0);
     write_timed(REG_CMD3, command[127:96], resp, accepted);
@@ -258,6 +257,20 @@ class cal_tb_txn_test extends cal_tb_test;
     if ((resp == RESP_SLVERR) != ((result & REF_PUSH_SLVERR) != 0))
       env.scoreboard.fail($sformatf("CMD3 push of opcode %0d answered %0d", command[127:124], resp));
     env.commands.pushes++;
+  endtask
+
+  // CMD0 to CMD2 written ahead of a push
+  task preload(bit [127:0] command);
+    bit [1:0] resp;
+    env.axi.lock.get();
+    for (int w = 0; w < 3; w++) begin
+      if (written_known[w] && written[w] == command[32*w+:32]) continue;
+      env.axi.write_raw(12'(REG_CMD0 + 4 * w), command[32*w+:32], 4'hF, resp);
+      if (resp != RESP_OKAY) env.scoreboard.fail($sformatf("CMD%0d write refused", w));
+      written[w] = command[32*w+:32];
+      written_known[w] = 1;
+    end
+    env.axi.lock.put();
   endtask
 
   // FRAMES AROUND A BOUNDARY
@@ -1110,7 +1123,9 @@ class cal_tb_txn_murphi_test extends cal_tb_txn_test;
   endtask
 
   // CE1: an empty COMMIT flips the tag and a STAGE of the busy entry waits behind it. The STAGE
-  // must wait until every frame below the empty commit's boundary has read.
+  // must wait until every frame below the empty commit's boundary has read. Even rounds queue both
+  // behind a long retire pass; odd rounds preload the STAGE's CMD0 to CMD2, so the COMMIT and the
+  // STAGE each rewrite CMD3 alone, written as a burst of frames starts.
   task stage_after_empty_commit(int round);
     int unsigned long_txn;
     int unsigned empty_txn;
@@ -1118,10 +1133,22 @@ class cal_tb_txn_murphi_test extends cal_tb_txn_test;
     int long_result;
     int empty_result;
     int result;
-    long_commit(16'h100 + 4 * round, 0, long_txn, long_result);
-    commit_push(empty_txn, empty_result);
-    stage_labels('{entry}, 16'h102 + 4 * round);
-    finish(long_txn, long_result);
+    longint accepted;
+    bit [127:0] command;
+    if (round % 2 == 0) begin
+      long_commit(16'h100 + 4 * round, 0, long_txn, long_result);
+      commit_push(empty_txn, empty_result);
+      stage_labels('{entry}, 16'h102 + 4 * round);
+      finish(long_txn, long_result);
+    end else begin
+      command = stage_command(entry, 16'h102 + 4 * round);
+      wait_quiet(0);
+      preload(command);
+      @(burst_released);
+      empty_txn = cal_ref_open_id();
+      push_at(short_command(OPCODE_COMMIT), 0, 1, empty_result, accepted);
+      push_at(command, 0, 1, result, accepted);
+    end
     finish(empty_txn, empty_result);
     commit_push(txn, result);
     finish(txn, result);
@@ -1142,7 +1169,8 @@ class cal_tb_txn_murphi_test extends cal_tb_txn_test;
 
   // CE3, CE4 and CE5: the next transaction restages the entry while the retire pass has not reached
   // it, so the stage folds it. Its frames must keep the committed slot after the fold, the retire
-  // pass must skip it, and an ABORT must wait for the retire and leave the committed content.
+  // pass must skip it, and an ABORT must wait for the retire, clear pend and leave the committed
+  // content.
   task fold(int round, bit wait_after_fold, bit abort);
     int unsigned long_txn;
     int unsigned txn;
@@ -1155,6 +1183,11 @@ class cal_tb_txn_murphi_test extends cal_tb_txn_test;
       abort_push(txn, result);
       finish(long_txn, long_result);
       expect_abort(txn, result);
+
+      // A pend left set by the abort would match the next tag, so the next commit leaves the entry alone
+      stage_labels(filler[0:3], 16'h303 + 4 * round);
+      commit_wait();
+      wait_cycles(100);
       return;
     end
     finish(long_txn, long_result);
