@@ -129,17 +129,30 @@ module cal_editor_chk
   else $error("event slots are not filled from slot 0");
 
   // RESET
+  // The checker keeps its own record of a reset edge, with a known start value, because a
+  // simulator that starts every variable at random may also start $past(rst) high.
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk) reset_seen <= rst;
+
   idle_in_reset :
-  assert property (@(posedge clk) rst && $past(
-      rst
-  ) |-> !out_beat && punt_valid == '0 && ev_valid == '0)
+  assert property (@(posedge clk) rst && reset_seen |-> !out_beat && punt_valid == '0 && ev_valid == '0)
   else $error("output valid during reset");
 
   // BUFFERS
-  buffers_bounded :
-  assert property (@(posedge clk) disable iff (rst)
-    32'(main_level) <= MAIN_DEPTH && 32'(punt_level) <= PUNT_DEPTH && 32'(event_level) <= EVENT_DEPTH)
-  else $error("an editor buffer holds more than its depth");
+  // Only the main buffer can hold the pipeline. The punt buffer and the event queue have no room
+  // flag, so an overflow there would overwrite entries that have not left.
+  main_bounded :
+  assert property (@(posedge clk) disable iff (rst) 32'(main_level) <= MAIN_DEPTH)
+  else $error("main buffer holds more than %0d segments", MAIN_DEPTH);
+
+  punt_bounded :
+  assert property (@(posedge clk) disable iff (rst) 32'(punt_level) <= PUNT_DEPTH)
+  else $error("punt buffer holds more than %0d segments", PUNT_DEPTH);
+
+  events_bounded :
+  assert property (@(posedge clk) disable iff (rst) 32'(event_level) <= EVENT_DEPTH)
+  else $error("event queue holds more than %0d events", EVENT_DEPTH);
 
   // FRAME MODEL
   // Frames are rebuilt from the popped beats and results. For every forwarded frame, the bytes

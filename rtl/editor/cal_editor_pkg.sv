@@ -8,7 +8,6 @@ package cal_editor_pkg;
   localparam int unsigned EVENTS = 3;
   localparam int unsigned MAIN_SLOTS = 2 * LANES;  // each lane and the segment a frame gains
   localparam int unsigned MAIN_MOST = 8;  // five lanes and three frame ends
-  localparam int unsigned PUNT_MOST = LANES;
   localparam int unsigned RANK_W = 3;
   localparam int unsigned COUNT_W = 4;
   localparam int unsigned TAKE_W = 3;
@@ -19,14 +18,13 @@ package cal_editor_pkg;
   localparam int unsigned LABEL_BYTES = 4;
   localparam int unsigned CARRY_BYTES = 8;
   localparam int unsigned AHEAD_BYTES = 4;
-  localparam int unsigned STACK_BYTES = 14;  // EtherType and three labels
+  localparam int unsigned NEW_BYTES = 12;  // three labels
   localparam int unsigned WINDOW_FIRST = 12;  // lowest byte a rewrite can touch
   localparam int unsigned WINDOW_BYTES = 22;  // bytes 12 to 33 of the frame
   localparam int unsigned WINDOW_SEG0 = SEG_BYTES - WINDOW_FIRST;  // window bytes in segment 0
   localparam int unsigned CARRY_W = CARRY_BYTES * 8;
   localparam int unsigned AHEAD_W = AHEAD_BYTES * 8;
-  localparam int unsigned STACK_W = STACK_BYTES * 8;
-  localparam int unsigned WINDOW_W = WINDOW_BYTES * 8;
+  localparam int unsigned NEW_W = NEW_BYTES * 8;
 
   // Position of a segment in its frame
   localparam logic [1:0] INDEX_FIRST = 2'd0;
@@ -55,42 +53,56 @@ package cal_editor_pkg;
     REWRITE_POP_BOTTOM = 3'd5
   } cal_rewrite_e;
 
-  // Everything the later stages need of one frame's result
+  // Result fields that the rewrite plan reads
   typedef struct packed {
-    cal_action_e        action;
-    cal_cause_e         cause;
-    logic [SEQ_W-1:0]   seq;
-    cal_shift_e         shift;
-    logic [1:0]         ntags;
-    cal_rewrite_e       rewrite;
-    logic [STACK_W-1:0] new_bytes;  // byte 0 sits two bytes below the top label
-    logic [NH_W-1:0]    nh;
-    logic [TTL_W-1:0]   ttl;
-    logic               ttl_valid;
+    cal_cause_e       cause;
+    cal_slot_t        slot;
+    logic [1:0]       ntags;
+    logic [TC_W-1:0]  tc;
+    logic             bos;
+    logic [TTL_W-1:0] ttl;
+    logic             ipv6;   // payload nibble 6
+  } cal_edit_result_t;
+
+  // What the rewrite stage needs of one frame
+  typedef struct packed {
+    logic [1:0]       ntags;
+    cal_rewrite_e     rewrite;
+    logic [NEW_W-1:0] labels;     // byte 0 is the first byte of the top label
+    logic             ipv6;       // EtherType after pop of the bottom label
+    logic [NH_W-1:0]  nh;
+    logic [TTL_W-1:0] ttl;
+    logic             ttl_valid;
+  } cal_edit_t;
+
+  typedef struct packed {
+    cal_cause_e cause;
+    cal_shift_e shift;
+    cal_edit_t  edit;
   } cal_frame_t;
 
   // One segment after steering
   typedef struct packed {
-    logic               main;
-    logic               punt;
     logic               start;
-    logic               last;         // eop, or closed by an abort marker
+    logic               last;   // eop, or closed by an abort marker
     logic [EMPTY_W-1:0] empty;
-    logic               error;        // set on the last segment only
+    logic               error;  // set on the last segment only
     logic [PORT_W-1:0]  port;
     logic [1:0]         index;
     cal_frame_sel_e     frame;
     logic [SEG_W-1:0]   data;
-    logic [CARRY_W-1:0] carry;        // top bytes of the previous segment of the frame
-    logic [AHEAD_W-1:0] ahead;        // first bytes of the next segment of the frame
-    logic               ahead_short;  // the next segment ends the frame within AHEAD_BYTES
-    logic [EMPTY_W-1:0] ahead_empty;
-    logic               ahead_error;
   } cal_lane_t;
 
-  // One lane after the shift, with the segment a growing frame may gain
+  // Next segment of a lane's frame, as far as a shrinking lane needs it
   typedef struct packed {
-    logic               valid;
+    logic [AHEAD_W-1:0] data;       // its first bytes
+    logic               short_end;  // it ends the frame within AHEAD_BYTES
+    logic [EMPTY_W-1:0] empty;
+    logic               error;
+  } cal_ahead_t;
+
+  // One lane after the shift
+  typedef struct packed {
     logic               start;
     logic               last;
     logic [EMPTY_W-1:0] empty;
@@ -99,26 +111,56 @@ package cal_editor_pkg;
     logic [1:0]         index;
     cal_frame_sel_e     frame;
     logic [SEG_W-1:0]   data;
-    logic               extra_valid;
-    logic [EMPTY_W-1:0] extra_empty;
-    logic               extra_error;
-    logic [CARRY_W-1:0] extra_data;
   } cal_shifted_t;
 
-  // Header bytes 12 to 33 of a forwarded frame, placed for its tag count
+  // Segment that a growing frame gains after a lane, always an end
   typedef struct packed {
-    logic [WINDOW_W-1:0] bits;
-    logic [WINDOW_W-1:0] mask;
-    logic [NH_W-1:0]     nh;
-    logic [TTL_W-1:0]    ttl;
-    logic                ttl_valid;
-  } cal_overlay_t;
+    logic [EMPTY_W-1:0] empty;
+    logic               error;
+    logic [CARRY_W-1:0] data;   // the rest of the segment is past the end
+  } cal_extra_t;
 
-  // Output segment as held in the packing buffers
+  // Main output segment as held in the packing buffer
   typedef struct packed {
-    cal_seg_t  seg;
-    cal_meta_t meta;
-  } cal_out_seg_t;
+    logic               start;
+    logic               eop;
+    logic [EMPTY_W-1:0] empty;
+    logic               error;
+    logic [PORT_W-1:0]  port;
+    logic [SEG_W-1:0]   data;
+    logic [NH_W-1:0]    nh;
+    logic [TTL_W-1:0]   ttl;
+    logic               ttl_valid;
+  } cal_main_seg_t;
+
+  // Punt segment as held in the punt buffer
+  typedef struct packed {
+    logic               start;
+    logic               eop;
+    logic [EMPTY_W-1:0] empty;
+    logic               error;
+    logic [PORT_W-1:0]  port;
+    logic [SEG_W-1:0]   data;
+    cal_cause_e         cause;
+  } cal_punt_seg_t;
+
+  localparam int unsigned MAIN_SEG_W = $bits(cal_main_seg_t);
+  localparam int unsigned PUNT_SEG_W = $bits(cal_punt_seg_t);
+
+  // The sequence number, the slot number and the labels below the top are not part of the plan
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic cal_edit_result_t edit_result(input cal_result_t result);
+    cal_edit_result_t fields;
+    fields.cause = result.cause;
+    fields.slot  = result.slot;
+    fields.ntags = result.hdr.ntags;
+    fields.tc    = result.hdr.tc;
+    fields.bos   = result.hdr.bos;
+    fields.ttl   = result.hdr.ttl;
+    fields.ipv6  = result.hdr.ip_ver == 4'd6;
+    return fields;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   // A frame select of 3 is never made; it reads the open frame
   function automatic cal_frame_t pick_frame(input cal_frame_t [FRAMES-1:0] entries,
@@ -130,7 +172,16 @@ package cal_editor_pkg;
     endcase
   endfunction
 
-  function automatic cal_overlay_t pick_overlay(input cal_overlay_t [FRAMES-1:0] entries,
+  function automatic cal_edit_t pick_edit(input cal_edit_t [FRAMES-1:0] entries,
+                                          input cal_frame_sel_e sel);
+    case (sel)
+      FRAME_FIRST:  return entries[FRAME_FIRST];
+      FRAME_SECOND: return entries[FRAME_SECOND];
+      default:      return entries[FRAME_OPEN];
+    endcase
+  endfunction
+
+  function automatic logic [SEQ_W-1:0] pick_seq(input logic [FRAMES-1:0][SEQ_W-1:0] entries,
                                                 input cal_frame_sel_e sel);
     case (sel)
       FRAME_FIRST:  return entries[FRAME_FIRST];

@@ -7,12 +7,12 @@ module cal_editor_punt
     input  logic                    rst,
     input  logic                    advance,
     input  cal_lane_t  [ LANES-1:0] lanes,
+    input  logic       [ LANES-1:0] lane_punt,
     input  cal_frame_t [FRAMES-1:0] frames,
     input  cal_event_t [EVENTS-1:0] events,
     output cal_seg_t   [  SEGS-1:0] punt_seg,
     output cal_meta_t  [  SEGS-1:0] punt_meta,
-    output cal_event_t [EVENTS-1:0] events_out,
-    output logic                    room
+    output cal_event_t [EVENTS-1:0] events_out
 );
 
   localparam int unsigned DEPTH = 8;
@@ -22,94 +22,114 @@ module cal_editor_punt
   localparam int unsigned EVENT_LEVEL_W = $clog2(EVENT_DEPTH + 1);
   localparam int unsigned EVENT_COUNT_W = $clog2(EVENTS + 1);
   localparam int unsigned STARTS_W = 2;
+  localparam int unsigned LANE_COUNT_W = $clog2(LANES + 1);
+  localparam int unsigned MOST_ENDS = SEGS - 1;  // only the first segment ends an older frame
 
-  // PUNT LANE REGISTER
-  cal_out_seg_t [  LANES-1:0]             slot_next;
-  logic         [  LANES-1:0][RANK_W-1:0] rank_next;
-  logic         [COUNT_W-1:0]             count_next;
-  cal_out_seg_t [  LANES-1:0]             slot_q;
-  logic         [  LANES-1:0]             valid_q;
-  logic         [  LANES-1:0][RANK_W-1:0] rank_q;
-  logic         [COUNT_W-1:0]             count_q;
-  cal_out_seg_t [  LANES-1:0]             slots;
+  // Event as held in the queue
+  typedef struct packed {
+    logic [SEQ_W-1:0] seq;
+    cal_action_e      action;
+    cal_cause_e       cause;
+    cal_abort_e       abort_kind;
+    logic             mac_error;
+  } held_event_t;
+
+  // PUNT LANE AND EVENT REGISTER
+  // The steering stage holds its beat while advance is low, so its lanes and events count only
+  // in a cycle with advance. Events are registered here with the punt lanes and enter the queue
+  // in the same cycle as their segments enter the buffer, so an event waits behind a punt event
+  // only while that frame's end is really queued.
+  cal_punt_seg_t [       LANES-1:0]             slot_next;
+  logic          [       LANES-1:0][RANK_W-1:0] rank_next;
+  logic          [LANE_COUNT_W-1:0]             count_next;
+  logic          [       LANES-1:0]             slot_valid;
+  cal_punt_seg_t [       LANES-1:0]             slots;
+  logic          [       LANES-1:0][RANK_W-1:0] ranks;
+  logic          [LANE_COUNT_W-1:0]             count;
+  logic          [      EVENTS-1:0]             stage_valid;
+  held_event_t   [      EVENTS-1:0]             stage_event;
 
   always_comb begin
     count_next = '0;
     for (int p = 0; p < LANES; p++) begin
-      slot_next[p]           = '0;
-      slot_next[p].seg.valid = lanes[p].punt;
-      slot_next[p].seg.start = lanes[p].start;
-      slot_next[p].seg.eop   = lanes[p].last;
-      slot_next[p].seg.empty = lanes[p].empty;
-      slot_next[p].seg.error = lanes[p].error;
-      slot_next[p].seg.port  = lanes[p].port;
-      slot_next[p].seg.data  = lanes[p].data;
+      slot_next[p]       = '0;
+      slot_next[p].start = lanes[p].start;
+      slot_next[p].eop   = lanes[p].last;
+      slot_next[p].empty = lanes[p].empty;
+      slot_next[p].error = lanes[p].error;
+      slot_next[p].port  = lanes[p].port;
+      slot_next[p].data  = lanes[p].data;
       if (lanes[p].start) begin
-        slot_next[p].meta.cause = pick_frame(frames, lanes[p].frame).cause;
+        slot_next[p].cause = pick_frame(frames, lanes[p].frame).cause;
       end
       rank_next[p] = RANK_W'(count_next);
-      count_next   = count_next + COUNT_W'(lanes[p].punt);
+      count_next   = count_next + LANE_COUNT_W'(lane_punt[p]);
     end
   end
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      valid_q <= '0;
-      count_q <= '0;
-    end else if (advance) begin
-      for (int p = 0; p < LANES; p++) begin
-        valid_q[p] <= lanes[p].punt;
+      slot_valid  <= '0;
+      count       <= '0;
+      stage_valid <= '0;
+    end else begin
+      slot_valid <= advance ? lane_punt : '0;
+      count      <= advance ? count_next : '0;
+      for (int e = 0; e < EVENTS; e++) begin
+        stage_valid[e] <= advance && events[e].valid;
       end
-      count_q <= count_next;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (advance) begin
-      slot_q <= slot_next;
-      rank_q <= rank_next;
-    end
-  end
-
-  always_comb begin
-    for (int p = 0; p < LANES; p++) begin
-      slots[p]           = slot_q[p];
-      slots[p].seg.valid = valid_q[p];
+    slots <= slot_next;
+    ranks <= rank_next;
+    for (int e = 0; e < EVENTS; e++) begin
+      stage_event[e] <= '{
+          seq: events[e].seq,
+          action: events[e].action,
+          cause: events[e].cause,
+          abort_kind: events[e].abort,
+          mac_error: events[e].mac_error
+      };
     end
   end
 
   // SEGMENT BUFFER
-  cal_out_seg_t [   SEGS-1:0] head;
-  logic         [LEVEL_W-1:0] level;
-  logic         [ TAKE_W-1:0] take;
-  logic                       segs_room;
+  logic          [   SEGS-1:0][PUNT_SEG_W-1:0] head_bits;
+  cal_punt_seg_t [   SEGS-1:0]                 head;
+  logic          [LEVEL_W-1:0]                 level;
+  logic          [ TAKE_W-1:0]                 take;
 
   cal_editor_segbuf #(
       .DEPTH (DEPTH),
       .INPUTS(LANES),
-      .MOST  (PUNT_MOST)
+      .WIDTH (PUNT_SEG_W)
   ) u_buffer (
       .clk     (clk),
       .rst     (rst),
-      .write   (advance),
-      .in_seg  (slots),
-      .in_rank (rank_q),
-      .in_count(count_q),
+      .in_valid(slot_valid),
+      .in_entry(slots),
+      .in_rank (ranks),
+      .in_count(COUNT_W'(count)),
       .take    (take),
-      .head    (head),
-      .level   (level),
-      .room    (segs_room)
+      .head    (head_bits),
+      .level   (level)
   );
 
+  always_comb begin
+    for (int l = 0; l < SEGS; l++) begin
+      head[l] = cal_punt_seg_t'(head_bits[l]);
+    end
+  end
+
   // EVENT QUEUE
-  cal_event_t                     event_entry      [EVENT_DEPTH];
-  logic       [  EVENT_PTR_W-1:0] event_head;
-  logic       [  EVENT_PTR_W-1:0] event_tail;
-  logic       [EVENT_LEVEL_W-1:0] event_level;
-  logic       [EVENT_LEVEL_W-1:0] event_level_next;
-  logic       [EVENT_COUNT_W-1:0] event_written;
-  logic       [EVENT_COUNT_W-1:0] event_taken;
-  logic                           event_room;
+  held_event_t                     event_entry   [EVENT_DEPTH];
+  logic        [  EVENT_PTR_W-1:0] event_head;
+  logic        [  EVENT_PTR_W-1:0] event_tail;
+  logic        [EVENT_LEVEL_W-1:0] event_level;
+  logic        [EVENT_COUNT_W-1:0] event_written;
+  logic        [EVENT_COUNT_W-1:0] event_taken;
 
   // Only the low bits of a pointer sum address the queue
   // verilator lint_off UNUSEDSIGNAL
@@ -122,44 +142,44 @@ module cal_editor_punt
   always_comb begin
     event_written = '0;
     for (int e = 0; e < EVENTS; e++) begin
-      event_written = event_written + EVENT_COUNT_W'(advance && events[e].valid);
+      event_written = event_written + EVENT_COUNT_W'(stage_valid[e]);
     end
   end
 
   always_ff @(posedge clk) begin
     for (int e = 0; e < EVENTS; e++) begin
-      if (advance && events[e].valid) begin
-        event_entry[event_wrap(32'(event_tail)+e)] <= events[e];
+      if (stage_valid[e]) begin
+        event_entry[event_wrap(32'(event_tail)+e)] <= stage_event[e];
       end
     end
   end
-
-  assign event_level_next = event_level + EVENT_LEVEL_W'(event_written) -
-      EVENT_LEVEL_W'(event_taken);
 
   always_ff @(posedge clk) begin
     if (rst) begin
       event_head  <= '0;
       event_tail  <= '0;
       event_level <= '0;
-      event_room  <= 1'b0;
     end else begin
       event_head  <= event_wrap(32'(event_head) + 32'(event_taken));
       event_tail  <= event_wrap(32'(event_tail) + 32'(event_written));
-      event_level <= event_level_next;
-      event_room  <= event_level_next <= EVENT_LEVEL_W'(EVENT_DEPTH - EVENTS);
+      event_level <= event_level + EVENT_LEVEL_W'(event_written) - EVENT_LEVEL_W'(event_taken);
     end
   end
 
-  assign room = segs_room && event_room;
-
   // BEAT AND EVENT SELECTION
   // Segments follow the start rule first. Events then leave in order, a punt event only with
-  // its end segment, and the segments stop before any end whose event cannot leave.
-  cal_event_t [EVENTS-1:0] event_head_entry;
-  logic       [TAKE_W-1:0] fit;
-  logic       [TAKE_W-1:0] ends_ready;
-  logic       [TAKE_W-1:0] punt_events;
+  // its end segment, and the segments stop before any end whose event cannot leave. The event
+  // choice is worked out for every number of ends the segments could offer, and the segment
+  // choice for every number of punt events, so that each count only selects.
+  held_event_t [ EVENTS-1:0]                    event_head_entry;
+  logic        [   SEGS-1:0]                    window;
+  logic        [ TAKE_W-1:0]                    ends_ready;
+  logic        [MOST_ENDS:0][EVENT_COUNT_W-1:0] taken_for;
+  logic        [MOST_ENDS:0][       TAKE_W-1:0] punts_for;
+  logic        [MOST_ENDS:0][         SEGS-1:0] before_end;
+  logic        [ TAKE_W-1:0]                    punt_events;
+  logic        [   SEGS-1:0]                    used;
+  logic        [ TAKE_W-1:0]                    fit;
 
   always_comb begin
     for (int e = 0; e < EVENTS; e++) begin
@@ -167,55 +187,92 @@ module cal_editor_punt
     end
   end
 
+  // Head segments inside the level and before a third start
   always_comb begin
     logic [STARTS_W-1:0] starts;
-    logic                stop;
-    logic [  TAKE_W-1:0] room_segs;
-    logic [  TAKE_W-1:0] ends_seen;
-
-    room_segs  = '0;
-    ends_ready = '0;
+    logic                open;
     starts     = '0;
-    stop       = 1'b0;
+    open       = 1'b1;
+    ends_ready = '0;
     for (int l = 0; l < SEGS; l++) begin
-      if (LEVEL_W'(l) >= level || (head[l].seg.start && starts == STARTS_W'(MAX_OUT_STARTS))) begin
-        stop = 1'b1;
+      if (LEVEL_W'(l) >= level || (head[l].start && starts == STARTS_W'(MAX_OUT_STARTS))) begin
+        open = 1'b0;
       end
-      if (!stop) begin
-        room_segs  = room_segs + 1'b1;
-        starts     = starts + STARTS_W'(head[l].seg.start);
-        ends_ready = ends_ready + TAKE_W'(head[l].seg.eop);
+      window[l]  = open;
+      starts     = starts + STARTS_W'(head[l].start);
+      ends_ready = ends_ready + TAKE_W'(open && head[l].eop);
+    end
+  end
+
+  // Window segments before the (k + 1)-th end, for each k
+  always_comb begin
+    for (int k = 0; k <= MOST_ENDS; k++) begin
+      logic [TAKE_W-1:0] ends_seen;
+      ends_seen = '0;
+      for (int l = 0; l < SEGS; l++) begin
+        ends_seen        = ends_seen + TAKE_W'(head[l].eop);
+        before_end[k][l] = window[l] && ends_seen <= TAKE_W'(k);
       end
     end
+  end
 
-    event_taken = '0;
-    punt_events = '0;
-    stop        = 1'b0;
-    for (int e = 0; e < EVENTS; e++) begin
-      if (EVENT_LEVEL_W'(e) >= event_level) begin
-        stop = 1'b1;
-      end else if (event_head_entry[e].action == ACT_PUNT) begin
-        if (punt_events == ends_ready) begin
+  // Events taken and punt events among them, for each number of ends offered
+  always_comb begin
+    for (int r = 0; r <= MOST_ENDS; r++) begin
+      logic stop;
+      logic punt;
+      taken_for[r] = '0;
+      punts_for[r] = '0;
+      stop         = 1'b0;
+      for (int e = 0; e < EVENTS; e++) begin
+        punt = event_head_entry[e].action == ACT_PUNT;
+        if (EVENT_LEVEL_W'(e) >= event_level || (punt && punts_for[r] == TAKE_W'(r))) begin
           stop = 1'b1;
-        end else if (!stop) begin
-          punt_events = punt_events + 1'b1;
+        end
+        if (!stop) begin
+          taken_for[r] = taken_for[r] + 1'b1;
+          punts_for[r] = punts_for[r] + TAKE_W'(punt);
         end
       end
-      if (!stop) begin
-        event_taken = event_taken + 1'b1;
-      end
     end
+  end
 
-    fit       = '0;
-    ends_seen = '0;
-    stop      = 1'b0;
-    for (int l = 0; l < SEGS; l++) begin
-      if (TAKE_W'(l) >= room_segs || (head[l].seg.eop && ends_seen == punt_events)) begin
-        stop = 1'b1;
+  always_comb begin
+    case (ends_ready)
+      TAKE_W'(0): begin
+        event_taken = taken_for[0];
+        punt_events = punts_for[0];
       end
-      if (!stop) begin
-        fit       = fit + 1'b1;
-        ends_seen = ends_seen + TAKE_W'(head[l].seg.eop);
+      TAKE_W'(1): begin
+        event_taken = taken_for[1];
+        punt_events = punts_for[1];
+      end
+      TAKE_W'(2): begin
+        event_taken = taken_for[2];
+        punt_events = punts_for[2];
+      end
+      default: begin
+        event_taken = taken_for[MOST_ENDS];
+        punt_events = punts_for[MOST_ENDS];
+      end
+    endcase
+  end
+
+  always_comb begin
+    case (punt_events)
+      TAKE_W'(0): used = before_end[0];
+      TAKE_W'(1): used = before_end[1];
+      TAKE_W'(2): used = before_end[2];
+      default:    used = before_end[MOST_ENDS];
+    endcase
+  end
+
+  // The segments used are always the first ones
+  always_comb begin
+    fit = '0;
+    for (int l = 0; l < SEGS; l++) begin
+      if (used[l]) begin
+        fit = TAKE_W'(l + 1);
       end
     end
   end
@@ -223,47 +280,52 @@ module cal_editor_punt
   assign take = fit;
 
   // OUTPUT REGISTERS
-  logic       [  SEGS-1:0]              seg_valid_q;
-  logic       [  SEGS-1:0]              seg_start_q;
-  logic       [  SEGS-1:0]              seg_eop_q;
-  logic       [  SEGS-1:0][EMPTY_W-1:0] seg_empty_q;
-  logic       [  SEGS-1:0]              seg_error_q;
-  logic       [  SEGS-1:0][ PORT_W-1:0] seg_port_q;
-  logic       [  SEGS-1:0][        3:0] seg_cause_q;
-  logic       [  SEGS-1:0][  SEG_W-1:0] seg_data_q;
-  cal_event_t [EVENTS-1:0]              event_q;
+  logic        [  SEGS-1:0]              seg_valid_q;
+  logic        [  SEGS-1:0]              seg_start_q;
+  logic        [  SEGS-1:0]              seg_eop_q;
+  logic        [  SEGS-1:0][EMPTY_W-1:0] seg_empty_q;
+  logic        [  SEGS-1:0]              seg_error_q;
+  logic        [  SEGS-1:0][ PORT_W-1:0] seg_port_q;
+  cal_cause_e  [  SEGS-1:0]              seg_cause_q;
+  logic        [  SEGS-1:0][  SEG_W-1:0] seg_data_q;
+  logic        [EVENTS-1:0]              event_valid_q;
+  held_event_t [EVENTS-1:0]              event_q;
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      seg_valid_q <= '0;
-      seg_start_q <= '0;
-      seg_eop_q   <= '0;
-      seg_empty_q <= '0;
-      seg_error_q <= '0;
-      seg_port_q  <= '0;
-      seg_cause_q <= '0;
-      event_q     <= '0;
+      seg_valid_q   <= '0;
+      seg_start_q   <= '0;
+      seg_eop_q     <= '0;
+      seg_empty_q   <= '0;
+      seg_error_q   <= '0;
+      seg_port_q    <= '0;
+      event_valid_q <= '0;
+      event_q       <= '0;
+      for (int l = 0; l < SEGS; l++) begin
+        seg_cause_q[l] <= CAUSE_NONE;
+      end
     end else begin
       for (int l = 0; l < SEGS; l++) begin
-        logic used;
-        used = TAKE_W'(l) < fit;
-        seg_valid_q[l] <= used;
-        seg_start_q[l] <= used && head[l].seg.start;
-        seg_eop_q[l]   <= used && head[l].seg.eop;
-        seg_empty_q[l] <= used ? head[l].seg.empty : '0;
-        seg_error_q[l] <= used && head[l].seg.error;
-        seg_port_q[l]  <= used ? head[l].seg.port : '0;
-        seg_cause_q[l] <= used ? head[l].meta.cause : '0;
+        seg_valid_q[l] <= used[l];
+        seg_start_q[l] <= used[l] && head[l].start;
+        seg_eop_q[l]   <= used[l] && head[l].eop;
+        seg_empty_q[l] <= used[l] ? head[l].empty : '0;
+        seg_error_q[l] <= used[l] && head[l].error;
+        seg_port_q[l]  <= used[l] ? head[l].port : '0;
+        seg_cause_q[l] <= used[l] ? head[l].cause : CAUSE_NONE;
       end
       for (int e = 0; e < EVENTS; e++) begin
-        event_q[e] <= (EVENT_COUNT_W'(e) < event_taken) ? event_head_entry[e] : '0;
+        logic sent;
+        sent = EVENT_COUNT_W'(e) < event_taken;
+        event_valid_q[e] <= sent;
+        event_q[e]       <= sent ? event_head_entry[e] : '0;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     for (int l = 0; l < SEGS; l++) begin
-      seg_data_q[l] <= head[l].seg.data;
+      seg_data_q[l] <= head[l].data;
     end
   end
 
@@ -279,8 +341,14 @@ module cal_editor_punt
       punt_meta[l]       = '0;
       punt_meta[l].cause = seg_cause_q[l];
     end
+    for (int e = 0; e < EVENTS; e++) begin
+      events_out[e].valid     = event_valid_q[e];
+      events_out[e].seq       = event_q[e].seq;
+      events_out[e].action    = event_q[e].action;
+      events_out[e].cause     = event_q[e].cause;
+      events_out[e].abort     = event_q[e].abort_kind;
+      events_out[e].mac_error = event_q[e].mac_error;
+    end
   end
-
-  assign events_out = event_q;
 
 endmodule

@@ -17,14 +17,19 @@ module cal_editor_steer
     input  logic        [TTL_W-1:0] pipe_ttl,
 
     // STEERED BEAT
-    output cal_lane_t  [ LANES-1:0] lanes,
-    output cal_frame_t [FRAMES-1:0] frames,
-    output cal_event_t [EVENTS-1:0] events
+    output cal_lane_t  [ LANES-1:0]              lanes,
+    output logic       [ LANES-1:0][CARRY_W-1:0] carries,    // top bytes of the previous segment
+    output cal_ahead_t [ LANES-1:0]              aheads,
+    output logic       [ LANES-1:0]              lane_main,
+    output logic       [ LANES-1:0]              lane_punt,
+    output cal_frame_t [FRAMES-1:0]              frames,
+    output cal_event_t [EVENTS-1:0]              events
 );
 
   localparam int unsigned SEG_IDX_W = $clog2(SEGS);
   localparam int unsigned STARTS_W = $clog2(SEGS + 1);
   localparam int unsigned SHORT_EMPTY = SEG_BYTES - AHEAD_BYTES;
+  localparam int unsigned EVENT_SLOT_W = $clog2(LANES + 1);
 
   // ACCEPT
   logic [    SEGS-1:0] head_start;
@@ -52,9 +57,10 @@ module cal_editor_steer
   assign result_pop[1] = dbuf_pop && (head_starts > STARTS_W'(1));
 
   // BEAT REGISTER
-  logic                   beat_valid;
-  cal_dseg_t   [SEGS-1:0] beat;
-  cal_result_t [     1:0] beat_res;
+  logic                                   beat_valid;
+  cal_dseg_t        [SEGS-1:0]            beat;
+  cal_edit_result_t [     1:0]            beat_res;
+  logic             [     1:0][SEQ_W-1:0] beat_seq;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -66,15 +72,20 @@ module cal_editor_steer
 
   always_ff @(posedge clk) begin
     if (dbuf_pop) begin
-      beat     <= dbuf_seg;
-      beat_res <= result_res;
+      beat <= dbuf_seg;
+      for (int r = 0; r < 2; r++) begin
+        beat_res[r] <= edit_result(result_res[r]);
+        beat_seq[r] <= result_res[r].seq;
+      end
     end
   end
 
   // FRAME PLANS
-  cal_frame_t              frame_first;
-  cal_frame_t              frame_second;
-  cal_frame_t [FRAMES-1:0] frame_table;
+  cal_frame_t                          frame_first;
+  cal_frame_t                          frame_second;
+  cal_frame_t  [FRAMES-1:0]            frame_table;
+  logic        [FRAMES-1:0][SEQ_W-1:0] seq_table;
+  cal_action_e [FRAMES-1:0]            action_table;
 
   cal_editor_label u_label_first (
       .result  (beat_res[0]),
@@ -93,6 +104,7 @@ module cal_editor_steer
   // still make it the end of the frame.
   logic                     held;
   cal_frame_t               held_frame;
+  logic       [  SEQ_W-1:0] held_seq;
   logic                     held_start;
   logic       [ PORT_W-1:0] held_port;
   logic       [        1:0] held_index;
@@ -104,6 +116,12 @@ module cal_editor_steer
     frame_table[FRAME_OPEN]   = held_frame;
     frame_table[FRAME_FIRST]  = frame_first;
     frame_table[FRAME_SECOND] = frame_second;
+    seq_table[FRAME_OPEN]     = held_seq;
+    seq_table[FRAME_FIRST]    = beat_seq[0];
+    seq_table[FRAME_SECOND]   = beat_seq[1];
+    for (int f = 0; f < FRAMES; f++) begin
+      action_table[f] = cause_action(frame_table[f].cause);
+    end
   end
 
   // SEGMENT FLAGS
@@ -224,31 +242,29 @@ module cal_editor_steer
   end
 
   // LANES
-  cal_lane_t [LANES-1:0] lane_next;
+  cal_lane_t   [LANES-1:0] lane_next;
+  logic        [LANES-1:0] main_next;
+  logic        [LANES-1:0] punt_next;
+  cal_action_e [LANES-1:0] pos_action;
 
   always_comb begin
     for (int p = 0; p < LANES; p++) begin
-      cal_action_e action;
-      logic        released;
-      int unsigned next;
+      logic released;
 
-      action = pick_frame(frame_table, pos_frame[p]).action;
-      released = pos_member[p] && !pos_keep[p];
-      next = 32'(pos_next[p]);
+      case (pos_frame[p])
+        FRAME_FIRST:  pos_action[p] = action_table[FRAME_FIRST];
+        FRAME_SECOND: pos_action[p] = action_table[FRAME_SECOND];
+        default:      pos_action[p] = action_table[FRAME_OPEN];
+      endcase
+      released           = pos_member[p] && !pos_keep[p];
+      main_next[p]       = released && (pos_action[p] == ACT_FORWARD);
+      punt_next[p]       = released && (pos_action[p] == ACT_PUNT);
 
-      lane_next[p] = '0;
-      lane_next[p].main = released && (action == ACT_FORWARD);
-      lane_next[p].punt = released && (action == ACT_PUNT);
-      lane_next[p].last = pos_last[p];
+      lane_next[p]       = '0;
+      lane_next[p].last  = pos_last[p];
       lane_next[p].error = pos_last[p] && (pos_error[p] || pos_closed[p]);
       lane_next[p].index = pos_index[p];
       lane_next[p].frame = pos_frame[p];
-      lane_next[p].carry = pos_carry[p];
-      lane_next[p].ahead = beat[next].seg.data[AHEAD_W-1:0];
-      lane_next[p].ahead_short = pos_follow[p] && beat[next].seg.eop &&
-          (beat[next].seg.empty >= EMPTY_W'(SHORT_EMPTY));
-      lane_next[p].ahead_empty = beat[next].seg.empty;
-      lane_next[p].ahead_error = pos_error[next+1];
 
       if (p == 0) begin
         lane_next[p].start = held_start;
@@ -263,23 +279,46 @@ module cal_editor_steer
     end
   end
 
+  // NEXT SEGMENTS
+  // The last lane has no later segment in its beat, so it is released only as an end and its
+  // shift reads nothing past it.
+  cal_ahead_t [SEGS-1:0] ahead_next;
+
+  always_comb begin
+    for (int p = 0; p < SEGS; p++) begin
+      int unsigned next;
+      next = 32'(pos_next[p]);
+      ahead_next[p].data = beat[next].seg.data[AHEAD_W-1:0];
+      ahead_next[p].short_end = pos_follow[p] && beat[next].seg.eop &&
+          (beat[next].seg.empty >= EMPTY_W'(SHORT_EMPTY));
+      ahead_next[p].empty = beat[next].seg.empty;
+      ahead_next[p].error = pos_error[next+1];
+    end
+  end
+
   // FRAME END EVENTS
+  // Ends fill the event slots in lane order. A lane's slot is the number of ends before it, so
+  // each slot is an AND-OR over the lanes. A beat closes at most three frames.
   cal_event_t [EVENTS-1:0] event_next;
 
   always_comb begin
-    int unsigned count;
-    count      = 0;
+    logic [EVENT_SLOT_W-1:0] slot;
+    slot       = '0;
     event_next = '0;
     for (int p = 0; p < LANES; p++) begin
-      if (pos_last[p] && count < EVENTS) begin
-        event_next[count].valid     = 1'b1;
-        event_next[count].seq       = pick_frame(frame_table, pos_frame[p]).seq;
-        event_next[count].action    = pick_frame(frame_table, pos_frame[p]).action;
-        event_next[count].cause     = pick_frame(frame_table, pos_frame[p]).cause;
-        event_next[count].abort     = pos_abort[p];
-        event_next[count].mac_error = pos_error[p];
-        count                       = count + 1;
+      cal_event_t lane_event;
+      lane_event.valid     = 1'b1;
+      lane_event.seq       = pick_seq(seq_table, pos_frame[p]);
+      lane_event.action    = pos_action[p];
+      lane_event.cause     = pick_frame(frame_table, pos_frame[p]).cause;
+      lane_event.abort     = pos_abort[p];
+      lane_event.mac_error = pos_error[p];
+      for (int e = 0; e < EVENTS; e++) begin
+        if (pos_last[p] && slot == EVENT_SLOT_W'(e)) begin
+          event_next[e] = event_next[e] | lane_event;
+        end
       end
+      slot = slot + EVENT_SLOT_W'(pos_last[p]);
     end
   end
 
@@ -309,6 +348,7 @@ module cal_editor_steer
   always_ff @(posedge clk) begin
     if (advance && keep_new) begin
       held_frame <= pick_frame(frame_table, pos_frame[keep_seg+1]);
+      held_seq   <= pick_seq(seq_table, pos_frame[keep_seg+1]);
       held_start <= seg_start[keep_seg];
       held_port  <= beat[keep_seg].seg.port;
       held_index <= pos_index[keep_seg+1];
@@ -319,46 +359,46 @@ module cal_editor_steer
   end
 
   // STEERED BEAT REGISTER
-  cal_lane_t  [ LANES-1:0] lane_q;
-  logic       [ LANES-1:0] main_q;
-  logic       [ LANES-1:0] punt_q;
-  cal_event_t [EVENTS-1:0] event_q;
-  logic       [EVENTS-1:0] event_valid_q;
-
   always_ff @(posedge clk) begin
     if (rst) begin
-      main_q        <= '0;
-      punt_q        <= '0;
-      event_valid_q <= '0;
-    end else if (advance) begin
-      for (int p = 0; p < LANES; p++) begin
-        main_q[p] <= lane_next[p].main;
-        punt_q[p] <= lane_next[p].punt;
-      end
+      lane_main <= '0;
+      lane_punt <= '0;
       for (int e = 0; e < EVENTS; e++) begin
-        event_valid_q[e] <= event_next[e].valid;
+        events[e].valid <= 1'b0;
       end
+    end else if (advance) begin
+      lane_main <= main_next;
+      lane_punt <= punt_next;
+      events    <= event_next;
     end
   end
 
+  // Lane 1 follows the held segment, so its carry is the top of lane 0's data.
+  logic       [LANES-2:0][CARRY_W-1:0] carry_q;
+  cal_ahead_t [ SEGS-1:0]              ahead_q;
+
   always_ff @(posedge clk) begin
     if (advance) begin
-      lane_q  <= lane_next;
-      frames  <= frame_table;
-      event_q <= event_next;
+      lanes      <= lane_next;
+      frames     <= frame_table;
+      carry_q[0] <= pos_carry[0];
+      for (int p = 2; p < LANES; p++) begin
+        carry_q[p-1] <= pos_carry[p];
+      end
+      ahead_q <= ahead_next;
     end
   end
 
   always_comb begin
-    for (int p = 0; p < LANES; p++) begin
-      lanes[p]      = lane_q[p];
-      lanes[p].main = main_q[p];
-      lanes[p].punt = punt_q[p];
+    carries[0] = carry_q[0];
+    carries[1] = lanes[0].data[SEG_W-1-:CARRY_W];
+    for (int p = 2; p < LANES; p++) begin
+      carries[p] = carry_q[p-1];
     end
-    for (int e = 0; e < EVENTS; e++) begin
-      events[e]       = event_q[e];
-      events[e].valid = event_valid_q[e];
+    for (int p = 0; p < SEGS; p++) begin
+      aheads[p] = ahead_q[p];
     end
+    aheads[LANES-1] = '0;
   end
 
 endmodule
