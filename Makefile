@@ -137,7 +137,7 @@ TOP_RESULTS := $(TOP_TESTS:%=$(TEST_OUT)/top/%.result)
 
 # Input frame files named by +frames= in the test list
 FRAME_OUT := $(BUILD)/frames
-FRAME_FILES := $(sort $(if $(wildcard $(TB_LIST)),$(shell sed -n 's/.*+frames=\([^[:space:]]*\).*/\1/p' $(TB_LIST))))
+FRAME_FILES := $(sort $(if $(wildcard $(TB_LIST)),$(shell sed -n 's/.*+frames={build}\([^[:space:]]*\).*/$(subst /,\/,$(BUILD))\1/p' $(TB_LIST))))
 
 $(FRAME_OUT)/%.txt: dv/scripts/gen_frames.py
 	$(PYTHON) dv/scripts/gen_frames.py $(FRAME_OUT) --sets $*
@@ -146,7 +146,7 @@ $(FRAME_OUT)/%.txt: dv/scripts/gen_frames.py
 OUTPUT_CHECK = $(PYTHON) dv/scripts/tshark_check.py {out}frames_out.txt {out}expect.txt
 
 $(TEST_OUT)/top/%.result: FORCE | $(FRAME_FILES)
-	@$(RUN_TEST) run --list $(TB_LIST) --name $* --out $(TEST_OUT)/top \
+	@$(RUN_TEST) run --list $(TB_LIST) --name $* --out $(TEST_OUT)/top --build $(BUILD) \
 	  --timeout $(TEST_TIMEOUT) --refused $(SIM_REFUSED) \
 	  --require $(TB_FILES) $(TB_REF) \
 	  --command '$(call SIM_RUN,$(TB_SOURCES),$(TB_TOP),{seed},$(TOP),{status})' \

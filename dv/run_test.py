@@ -132,6 +132,10 @@ def command_run(args):
         finish("-", "FAIL", "-", f"not in {args.list}")
         return
     seed, plusargs = tests[args.name]
+    # Plusargs name the build and run folders as {build} and {outdir}
+    places = {"{build}": args.build, "{outdir}": args.out}
+    for key, value in places.items():
+        plusargs = [word.replace(key, value) for word in plusargs]
 
     missing = missing_files(args.require)
     if missing:
@@ -231,6 +235,7 @@ def main():
     run.add_argument("--name", required=True)
     run.add_argument("--out", required=True)
     run.add_argument("--timeout", type=float, required=True, help="wall-clock seconds")
+    run.add_argument("--build", default="build", help="build folder, {build} in plusargs")
     run.add_argument("--refused", required=True, help="first word of the status file after a build failure")
     run.add_argument("--require", nargs="*", default=[], help="files that must exist, lists followed")
     run.add_argument("--command", required=True, help="simulator command with {seed} and {status}")

@@ -16,7 +16,7 @@ LATENCY_RUNS := latency_short latency_long latency_burst
 .PHONY: throughput latency
 
 $(MEASURE_OUT)/%.result: FORCE
-	@$(RUN_TEST) run --list $(MEASURE_LIST) --name $* --out $(MEASURE_OUT) \
+	@$(RUN_TEST) run --list $(MEASURE_LIST) --name $* --out $(MEASURE_OUT) --build $(BUILD) \
 	  --timeout $(MEASURE_TIMEOUT) --refused $(SIM_REFUSED) \
 	  --require $(TB_FILES) $(TB_REF) \
 	  --command '$(call SIM_RUN,$(TB_SOURCES),$(TB_TOP),{seed},$(TOP),{status})' \
