@@ -63,6 +63,9 @@ MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_ENABLED := dv/mutants/enabled.txt
 MUTANT_SEED := dv/mutants/seed.txt
 MUTANT_COUNT ?= 30
+# Catching test of each unit's rows
+MUTANT_TESTS := common=frame_file_mix ingress=ingress_seed1 lookup=commit_traffic \
+  update=update_random1 editor=edit_mix exception=exc_attribution regs=exc_registers
 
 .PHONY: check lint elab test test-one tb model mutants mutants-draw clean versions FORCE
 .PHONY: lint-lists lint-waivers $(LINT_RUNS) $(ELAB_RUNS)
@@ -224,7 +227,7 @@ $(MODEL_OUT)/%.checked: dv/model/%.m
 
 mutants-draw:
 	$(PYTHON) dv/mutants/draw.py --table $(MUTANT_TABLE) --seed-file $(MUTANT_SEED) \
-	  --count $(MUTANT_COUNT) $(foreach unit,$(UNIT_TBS),--test $(unit)=$(firstword $(UNIT_TESTS_$(unit)))) \
+	  --count $(MUTANT_COUNT) $(addprefix --test ,$(MUTANT_TESTS)) \
 	  $(UNIT_LISTS)
 
 mutants:
