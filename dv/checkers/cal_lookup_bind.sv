@@ -28,7 +28,8 @@ bind cal_lookup_pipe cal_lookup_pipe_chk #(
     .rsp_seq    (lookup.rsp.seq),
     .rsp_read   (lookup.rsp.read),
     .meta_empty (meta_empty),
-    .meta_cause (meta_head.cause)
+    .meta_cause (meta_head.cause),
+    .rd_next    (rd_next)
 );
 
 bind cal_ilm_replica cal_ilm_replica_chk u_ilm_replica_chk (

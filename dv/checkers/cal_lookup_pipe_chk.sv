@@ -18,7 +18,8 @@ module cal_lookup_pipe_chk
     input logic            [                   SEQ_W-1:0] rsp_seq,
     input logic                                           rsp_read,
     input logic                                           meta_empty,
-    input cal_cause_e                                     meta_cause
+    input cal_cause_e                                     meta_cause,
+    input logic            [                   SEQ_W-1:0] rd_next
 );
 
   localparam int unsigned KEY_LEVEL_W = $clog2(KEY_FIFO_DEPTH + 1);
@@ -101,5 +102,15 @@ module cal_lookup_pipe_chk
   rsp_not_early :
   assert property (@(posedge clk) disable iff (rst) rsp_count <= req_count)
   else $error("pipe %0d response without a request", PIPE);
+
+  // PROGRESS
+  rd_next_follows_pop :
+  assert property (@(posedge clk) disable iff (rst)
+    key_pop |=> rd_next == $past(req.seq) + SEQ_W'(2))
+  else $error("pipe %0d rd_next is not the popped number plus two", PIPE);
+
+  rd_next_holds :
+  assert property (@(posedge clk) disable iff (rst) !$past(rst) && !$past(key_pop) |-> $stable(rd_next))
+  else $error("pipe %0d rd_next moved without a pop", PIPE);
 
 endmodule
