@@ -2,6 +2,7 @@ include tools/tools.mk
 include tools/synth.mk
 include dv/tb/targets.mk
 include dv/tb/txn_targets.mk
+include dv/coverage/coverage.mk
 
 BUILD := build
 PYTHON ?= python3

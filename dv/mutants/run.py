@@ -87,6 +87,7 @@ def run_test(root, test, timeout):
         "--no-print-directory",
         "test-one",
         f"TEST={test}",
+        "BUILD=build",
         f"TEST_TIMEOUT={timeout}",
         f"PYTHON={sys.executable}",
     ]

@@ -40,6 +40,10 @@ interface cal_tb_axi_if (
   else $error("AXI read response dropped or changed before rready");
 
   // NO READY IN RESET
-  a_reset_ready: assert property (@(posedge clk) rst && $past(rst) |-> !awready && !wready && !arready)
+  // A known start value, so the first edge checks nothing whatever the simulator's start state
+  bit reset_held = 1'b0;
+  always @(posedge clk) reset_held <= rst;
+
+  a_reset_ready: assert property (@(posedge clk) rst && reset_held |-> !awready && !wready && !arready)
   else $error("AXI ready asserted during reset");
 endinterface

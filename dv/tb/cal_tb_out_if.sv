@@ -37,6 +37,10 @@ interface cal_tb_out_if (
   else $error("output metadata changed while ready was low");
 
   // NOTHING VALID IN RESET
-  a_reset_quiet: assert property (@(posedge clk) rst && $past(rst) |-> valid == '0)
+  // A known start value, so the first edge checks nothing whatever the simulator's start state
+  bit reset_held = 1'b0;
+  always @(posedge clk) reset_held <= rst;
+
+  a_reset_quiet: assert property (@(posedge clk) rst && reset_held |-> valid == '0)
   else $error("output segment valid during reset");
 endinterface
