@@ -182,8 +182,9 @@ the parser needs depend on how far the walk goes, and a frame shorter than that 
 - a third tag type: through that type (22 bytes)
 - an EtherType other than ``ETYPE``: through the EtherType (14 + 4 x tags bytes)
 - four labels without S: through the fourth label, with no byte after it
-- otherwise: through the label with S set and one byte after it (the payload nibble) Three further events at the frame's end replace the start
-cause, in this order of precedence:
+- otherwise: through the label with S set and one byte after it (the payload nibble)
+
+Three further events at the frame's end replace the start cause, in this order of precedence:
 
 =====  ==================  ======  ==================================================================
 code   cause               action  condition

@@ -1,0 +1,85 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it. They worked concrete
+cases through it and reported the faults they could show. A second review of the plan added six
+cases (R2-1 to R2-6). The table keeps each fault, the fix now in the design and the test or run that
+covers it. Test names are those of ``dv/tb/tests.txt`` and of the unit test lists, and ``make``
+names a target.
+
+=====  ======================================================  ========  ======================================================  ============================
+id     failing case                                            severity  fix                                                     covered by
+=====  ======================================================  ========  ======================================================  ============================
+DR-1   A frame past an old boundary waits in a key FIFO while  serious   Each frame takes its epoch (the committed tag) when     txn_boundary_sweep, txn_ce7,
+       the next transaction commits. Compared with the live              its number is bound and carries it. The new slot is     make formal
+       tag at lookup time, it takes the new slot although it             used only when pend is set and the tag equals the
+       is numbered below the new boundary.                               frame's epoch.
+DR-2   A frame starting in segment 3 is held back, and the     serious   The packer accepts a beat only with room for eight      edit_seven
+       next beat brings its rest and a 64-byte frame, both               segments, seven plus one for an abort that closes the
+       pushing two labels. Seven segments arrive in one cycle            held frame.
+       against a packer sized for six.
+DR-3   A one-segment frame next to a straddling frame lets     serious   A frame that ends in its start segment is refused as    edit_overrate, contract
+       two keys for one pipe complete in a beat, and a burst             CONTRACT. Admission reserves a key FIFO place for the
+       above line rate overflows a key FIFO. A lost key                  frame's pipe and refuses with OVERFLOW when none is
+       shifts every later frame onto its neighbour's result.             free.
+DR-4   After an abort or after reset the open tag could equal  serious   The open tag is the complement of the committed tag     txn_limit_abort,
+       the committed tag, so staged entries became visible at            and flips only at commit. Staging waits for the abort   txn_first_after_reset
+       once, or a pending entry of an aborted transaction was            pass to land. The 257th stage is refused before any
+       taken as staged and then cleared by the abort pass.               write.
+DR-5   Nonzero empty without end inside a frame was            serious   The violation aborts the frame with error and           exc_contract, contract
+       discarded, so the frame left 32 bytes short with no               CONTRACT, and the checker hunts for the next start,
+       error, or the parser read payload as labels.                      counting one event.
+DR-6   During a retire pass the next transaction staged with   serious   The base folds when the boundary passes, staging        txn_block_then_stage,
+       the unfolded base and wrote the wrong entries, a                  converts with the newest base, and there are two        txn_full_pair
+       second BLOCK overwrote a base still in use, and one               transaction logs.
+       log was shared by the transaction being retired and
+       the one being filled.
+DR-7   After a jumbo frame, short frames pushing two labels    serious   The 32-cycle figure applies to a frame that finds the   edit_latency, edit_burst,
+       need three output segments for two input ones, so the             output ready and no earlier frame waiting for           make latency
+       last of a burst waits about 46 cycles with the output             capacity. The queueing wait is measured and reported
+       ready.                                                            separately.
+DR-8   With one status view the next transaction's stages      serious   Separate registers for the open transaction and the     txn_status_views
+       overwrite the status of a commit before software reads            last commit.
+       its boundary.
+DR-9   Two punted frames in one input beat shared a punt       minor     Release and rollback work per frame, and a punted       exc_punt_overflow
+       queue beat, so releasing the first exposed the                    frame never starts in a queue beat that holds an
+       second's start, and rolling back the second rewound               earlier frame.
+       over the first.
+DR-10  Retire and fold writes did not set live, so a new       minor     Both writes set live.                                   txn_new_label
+       label was dropped as ILM_MISS once retired.
+DR-11  Reset in mid-traffic left a start without an end on an  minor     Reset cuts output frames and the receiver shares the    exc_reset, reset_traffic
+       output, and the rest of a cut input frame flooded the             reset. The checker hunts after reset and counts one
+       CONTRACT count.                                                   event.
+DR-12  The clear sweep after reset used only write slots and   minor     Lookups miss without a RAM read during the sweep, so    txn_sweep_length,
+       took about 131,000 cycles while commands filled the               the sweep takes every cycle.                            sweep_commands
+       FIFO.
+DR-13  Small transactions add the commit and boundary wait to  minor     The update rate is measured for 256-entry and for       make update-rate
+       each slot write and can bring the rate near 10 M/s.               small transactions under full traffic.
+DR-14  At 4,096 entries the block is an estimated 60,000 to    minor     The replica registers the address and the read data at  make synth; layout not run
+       80,000 cells, and the ILM address fanout and read                 the macro array. Layout unit by unit, since the block
+       selection are timed only by synthesis.                            is far larger than estimated.
+DR-15  The base selection and the 20-bit subtraction do not    minor     Index computation is pipelined, and counter events are  make synth
+       fit one stage, and counters with several increments a             registered before the adders.
+       cycle need their events registered first.
+R2-1   A refused STAGE left its transaction open, so a COMMIT  serious   Every refused STAGE poisons the open transaction. A     refused_stage, txn_refusals,
+       already queued published half of it.                              push refused because the FIFO is full poisons the       txn_push_full, exc_push_full
+                                                                         transaction open after the FIFO's tail, and later
+                                                                         pushes are refused until software clears the error.
+R2-2   Short frames after four jumbo frames overflowed a       serious   Data buffer 256 beats, 512 frames in flight, key FIFOs  edit_burst, make latency
+       128-beat data buffer and 16-key FIFOs at 400 Gb/s with            of 32 and result FIFOs of 256, stated in the
+       the output ready.                                                 specification.
+R2-3   The plan did not say whether frames carry the FCS, so   minor     Frames on every bus exclude the FCS. The receive MAC    the specification
+       a rewritten frame could leave with a stale one.                   strips it and the egress MAC generates it.
+R2-4   A missing end could resolve three frames in one cycle,  serious   Descriptors queue in the ingress and leave at most two  seg3_abort, ingress_seed1
+       two of them for the same pipe, and lose a key.                    a cycle in order, one per pipe.
+R2-5   A frame pausing after its first segment held its        serious   The number, epoch and base are bound when the           pause_commit
+       number without a lookup, so a boundary never passed               descriptor is emitted, not at the start segment.
+       and updates stalled.
+R2-6   A BLOCK after a STAGE moved the staged entry to         serious   A BLOCK after a STAGE in the same transaction is        block_after_stage,
+       another label.                                                    refused and poisons the transaction.                    txn_refusals
+=====  ======================================================  ========  ======================================================  ============================
+
+The Murphi models of the transaction protocol (``make model``) were broken on purpose to show that
+each of their checks can fail. Every counterexample found that way is a directed test of the update
+engine's unit testbench, and all but one (a refused push into an empty FIFO, which the ports cannot
+produce) are also top-level tests, ``txn_ce1`` to ``txn_ce8`` and ``txn_push_full``.
