@@ -1,0 +1,78 @@
+Verification plan
+=================
+
+We verify the block against ``doc/interface.rst`` with one transaction-level reference model in C
+(``dv/ref``), written from the specification without the RTL and called over DPI from a
+SystemVerilog testbench of classes (``dv/tb``). Scapy crafts the frame sets, and tshark decodes the
+output label stacks as a second, independent check of every test that writes its output frames. The
+same testbench runs in the simulator for results and in Verilator for coverage.
+
+Testbench
+---------
+
+- The bus driver packs frames into beats at a given rate (bus length plus 20 bytes per frame), with
+  two starts a beat, frames starting in any segment, idle beats and invalid segments inside frames,
+  MAC errors and contract violations on demand. Every beat also goes to the model's contract checker,
+  so the model decides which frames are admitted, refused or aborted.
+- Monitors rebuild the frames of the main and punt outputs and check the output contract. A ready
+  driver holds either output at random or in long stalls.
+- The command driver pushes BLOCK, STAGE, COMMIT and ABORT over AXI4-Lite, tells the model each push
+  and its response, and reads ``LAST_BOUNDARY`` after each commit. The boundary depends on timing, so
+  the device reports it, and the model then decides which content every frame must see from its
+  number.
+- The scoreboard matches frames by an identifier in their last four bytes and checks every byte, the
+  next hop, TTL metadata, error, port and punt cause, and at the end every counter, ``SEQ_NEXT`` and
+  ``STICKY`` against the model. A cycle watchdog fails a test that hangs.
+- Bound checker modules (``dv/checkers``) carry concurrent assertions on every unit's handshakes,
+  FIFOs and invariants, and run in every test.
+- Every test starts the device from a random two-state state drawn from its seed.
+
+Unit testbenches exist only for the ingress parser (``dv/unit/ingress``) and the update engine
+(``dv/unit/update``), each with its own model of its rules.
+
+Tests
+-----
+
+========================  ======================================================================
+group                     tests
+========================  ======================================================================
+forwarding                ``swap_400g``, ``frame_file_mix``, ``random_ready``, ``edit_mix``,
+                          ``edit_corners``, ``edit_jumbo``, ``edit_seven``, ``edit_stall``
+exceptions and punt       ``punt_causes``, ``ilm_miss``, ``exc_attribution``, ``exc_mac_error``,
+                          ``exc_punt_overflow``, ``exc_punt_stall``
+input contract            ``contract``, ``exc_contract``, ``seg3_abort``, ``edit_overrate``
+transactions              ``commit_traffic``, ``pause_commit``, ``refused_stage``,
+                          ``block_after_stage``, ``sweep_commands``, ``txn_*``
+registers                 ``exc_registers``, ``exc_parse_config``, ``exc_push_full``
+reset                     ``reset_traffic``, ``exc_reset``, ``txn_first_after_reset``
+full size                 ``sweep_commands_full``, ``commit_traffic_full``,
+                          ``txn_sweep_length_full``, ``edit_mix_full``
+measurements              ``edit_throughput``, ``edit_latency``, ``edit_burst``,
+                          ``txn_update_rate_*``, ``txn_commit_latency``
+========================  ======================================================================
+
+The long measurements run under ``make throughput``, ``make latency``, ``make update-rate`` and
+``make commit-latency``, outside ``make test``.
+
+Cover points
+------------
+
+- ``edit_mix`` must hit each of 28 points: SWAP, SWAP_PUSH1, SWAP_PUSH2, POP above the bottom and
+  POP of the bottom with an IPv4, IPv6 and other payload nibble, each in uniform and pipe TTL mode
+  and in copy and set TC mode.
+- ``txn_boundary_sweep`` must see boundaries right before and right after a beat with two starts.
+- The cover properties listed in ``dv/coverage/cover_points.txt`` must be reached in the coverage
+  run: three descriptors resolving in one cycle, two descriptors a cycle, an admitted frame cut by a
+  full data buffer, an abort marker on an invalid segment, a commit, a push to a full command FIFO,
+  a transaction of 256 entries, and a stage during a retire or abort pass.
+
+Other checks
+------------
+
+- ``make coverage`` measures line and branch coverage of ``rtl/`` in Verilator over every test, with
+  each exclusion and its reason in ``dv/coverage/exclusions.txt``.
+- ``make formal`` proves commit atomicity and result ordering with SymbiYosys at 16 entries.
+- ``make mutants`` plants each row of ``dv/mutants/mutants.tsv`` (deliberate test bugs) in a copy of
+  the tree and runs its catching test.
+- ``make model`` runs the two Murphi models of the transaction protocol. They were broken on purpose
+  to show that each check can fail, and each counterexample is a test (``txn_ce1`` to ``txn_ce8``).
