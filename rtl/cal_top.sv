@@ -4,64 +4,64 @@ module cal_top
 #(
     parameter int unsigned ILM_ENTRIES = 65536
 ) (
-    input  logic                    clk,
-    input  logic                    rst,
+    input logic clk,
+    input logic rst,
 
     // INPUT BUS
-    input  logic [SEGS-1:0]         in_valid,
-    input  logic [SEGS-1:0]         in_start,
-    input  logic [SEGS-1:0]         in_end,
-    input  logic [SEGS*EMPTY_W-1:0] in_empty,
-    input  logic [SEGS-1:0]         in_error,
-    input  logic [SEGS*PORT_W-1:0]  in_port,
-    input  logic [BUS_W-1:0]        in_data,
+    input logic [        SEGS-1:0] in_valid,
+    input logic [        SEGS-1:0] in_start,
+    input logic [        SEGS-1:0] in_end,
+    input logic [SEGS*EMPTY_W-1:0] in_empty,
+    input logic [        SEGS-1:0] in_error,
+    input logic [ SEGS*PORT_W-1:0] in_port,
+    input logic [       BUS_W-1:0] in_data,
 
     // MAIN OUTPUT
-    output logic [SEGS-1:0]         out_valid,
-    output logic [SEGS-1:0]         out_start,
-    output logic [SEGS-1:0]         out_end,
+    output logic [        SEGS-1:0] out_valid,
+    output logic [        SEGS-1:0] out_start,
+    output logic [        SEGS-1:0] out_end,
     output logic [SEGS*EMPTY_W-1:0] out_empty,
-    output logic [SEGS-1:0]         out_error,
-    output logic [SEGS*PORT_W-1:0]  out_port,
-    output logic [BUS_W-1:0]        out_data,
-    output logic [SEGS*NH_W-1:0]    out_nh,
-    output logic [SEGS*TTL_W-1:0]   out_ttl,
-    output logic [SEGS-1:0]         out_ttl_valid,
+    output logic [        SEGS-1:0] out_error,
+    output logic [ SEGS*PORT_W-1:0] out_port,
+    output logic [       BUS_W-1:0] out_data,
+    output logic [   SEGS*NH_W-1:0] out_nh,
+    output logic [  SEGS*TTL_W-1:0] out_ttl,
+    output logic [        SEGS-1:0] out_ttl_valid,
     input  logic                    out_ready,
 
     // PUNT OUTPUT
-    output logic [SEGS-1:0]         punt_valid,
-    output logic [SEGS-1:0]         punt_start,
-    output logic [SEGS-1:0]         punt_end,
+    output logic [        SEGS-1:0] punt_valid,
+    output logic [        SEGS-1:0] punt_start,
+    output logic [        SEGS-1:0] punt_end,
     output logic [SEGS*EMPTY_W-1:0] punt_empty,
-    output logic [SEGS-1:0]         punt_error,
-    output logic [SEGS*PORT_W-1:0]  punt_port,
-    output logic [BUS_W-1:0]        punt_data,
-    output logic [SEGS*4-1:0]       punt_cause,
+    output logic [        SEGS-1:0] punt_error,
+    output logic [ SEGS*PORT_W-1:0] punt_port,
+    output logic [       BUS_W-1:0] punt_data,
+    output logic [      SEGS*4-1:0] punt_cause,
     input  logic                    punt_ready,
 
     // AXI4-LITE
-    input  logic                    s_axi_awvalid,
-    output logic                    s_axi_awready,
-    input  logic [11:0]             s_axi_awaddr,
-    input  logic [2:0]              s_axi_awprot,
-    input  logic                    s_axi_wvalid,
-    output logic                    s_axi_wready,
-    input  logic [31:0]             s_axi_wdata,
-    input  logic [3:0]              s_axi_wstrb,
-    output logic                    s_axi_bvalid,
-    input  logic                    s_axi_bready,
-    output logic [1:0]              s_axi_bresp,
-    input  logic                    s_axi_arvalid,
-    output logic                    s_axi_arready,
-    input  logic [11:0]             s_axi_araddr,
-    input  logic [2:0]              s_axi_arprot,
-    output logic                    s_axi_rvalid,
-    input  logic                    s_axi_rready,
-    output logic [31:0]             s_axi_rdata,
-    output logic [1:0]              s_axi_rresp,
+    input  logic        s_axi_awvalid,
+    output logic        s_axi_awready,
+    input  logic [11:0] s_axi_awaddr,
+    input  logic [ 2:0] s_axi_awprot,
+    input  logic        s_axi_wvalid,
+    output logic        s_axi_wready,
+    input  logic [31:0] s_axi_wdata,
+    input  logic [ 3:0] s_axi_wstrb,
+    output logic        s_axi_bvalid,
+    input  logic        s_axi_bready,
+    output logic [ 1:0] s_axi_bresp,
+    input  logic        s_axi_arvalid,
+    output logic        s_axi_arready,
+    input  logic [11:0] s_axi_araddr,
+    input  logic [ 2:0] s_axi_arprot,
+    output logic        s_axi_rvalid,
+    input  logic        s_axi_rready,
+    output logic [31:0] s_axi_rdata,
+    output logic [ 1:0] s_axi_rresp,
 
-    output logic                    irq
+    output logic irq
 );
 
   cal_seg_bus_if in_bus ();
@@ -100,27 +100,27 @@ module cal_top
 
   always_comb begin
     for (int s = 0; s < SEGS; s++) begin
-      out_valid[s]                 = out_bus.seg[s].valid;
-      out_start[s]                 = out_bus.seg[s].start;
-      out_end[s]                   = out_bus.seg[s].eop;
-      out_empty[s*EMPTY_W+:EMPTY_W] = out_bus.seg[s].empty;
-      out_error[s]                 = out_bus.seg[s].error;
-      out_port[s*PORT_W+:PORT_W]   = out_bus.seg[s].port;
-      out_data[s*SEG_W+:SEG_W]     = out_bus.seg[s].data;
-      out_nh[s*NH_W+:NH_W]         = out_bus.meta[s].nh;
-      out_ttl[s*TTL_W+:TTL_W]      = out_bus.meta[s].ttl;
-      out_ttl_valid[s]             = out_bus.meta[s].ttl_valid;
+      out_valid[s]                   = out_bus.seg[s].valid;
+      out_start[s]                   = out_bus.seg[s].start;
+      out_end[s]                     = out_bus.seg[s].eop;
+      out_empty[s*EMPTY_W+:EMPTY_W]  = out_bus.seg[s].empty;
+      out_error[s]                   = out_bus.seg[s].error;
+      out_port[s*PORT_W+:PORT_W]     = out_bus.seg[s].port;
+      out_data[s*SEG_W+:SEG_W]       = out_bus.seg[s].data;
+      out_nh[s*NH_W+:NH_W]           = out_bus.meta[s].nh;
+      out_ttl[s*TTL_W+:TTL_W]        = out_bus.meta[s].ttl;
+      out_ttl_valid[s]               = out_bus.meta[s].ttl_valid;
 
-      punt_valid[s]                 = punt_bus.seg[s].valid;
-      punt_start[s]                 = punt_bus.seg[s].start;
-      punt_end[s]                   = punt_bus.seg[s].eop;
+      punt_valid[s]                  = punt_bus.seg[s].valid;
+      punt_start[s]                  = punt_bus.seg[s].start;
+      punt_end[s]                    = punt_bus.seg[s].eop;
       punt_empty[s*EMPTY_W+:EMPTY_W] = punt_bus.seg[s].empty;
-      punt_error[s]                 = punt_bus.seg[s].error;
-      punt_port[s*PORT_W+:PORT_W]   = punt_bus.seg[s].port;
-      punt_data[s*SEG_W+:SEG_W]     = punt_bus.seg[s].data;
-      punt_cause[s*4+:4]            = punt_bus.meta[s].cause;
+      punt_error[s]                  = punt_bus.seg[s].error;
+      punt_port[s*PORT_W+:PORT_W]    = punt_bus.seg[s].port;
+      punt_data[s*SEG_W+:SEG_W]      = punt_bus.seg[s].data;
+      punt_cause[s*4+:4]             = punt_bus.meta[s].cause;
     end
-    out_bus.ready  = out_ready;
+    out_bus.ready = out_ready;
     punt_bus.ready = punt_ready;
     punt_lanes.ready = 1'b1;
   end

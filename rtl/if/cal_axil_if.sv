@@ -3,35 +3,63 @@ interface cal_axil_if;
   logic        awvalid;
   logic        awready;
   logic [11:0] awaddr;
-  logic [2:0]  awprot;
+  logic [ 2:0] awprot;
   logic        wvalid;
   logic        wready;
   logic [31:0] wdata;
-  logic [3:0]  wstrb;
+  logic [ 3:0] wstrb;
   logic        bvalid;
   logic        bready;
-  logic [1:0]  bresp;
+  logic [ 1:0] bresp;
   logic        arvalid;
   logic        arready;
   logic [11:0] araddr;
-  logic [2:0]  arprot;
+  logic [ 2:0] arprot;
   logic        rvalid;
   logic        rready;
   logic [31:0] rdata;
-  logic [1:0]  rresp;
+  logic [ 1:0] rresp;
 
   modport mst(
-      output awvalid, input awready, output awaddr, output awprot,
-      output wvalid, input wready, output wdata, output wstrb,
-      input bvalid, output bready, input bresp,
-      output arvalid, input arready, output araddr, output arprot,
-      input rvalid, output rready, input rdata, input rresp
+      output awvalid,
+      input awready,
+      output awaddr,
+      output awprot,
+      output wvalid,
+      input wready,
+      output wdata,
+      output wstrb,
+      input bvalid,
+      output bready,
+      input bresp,
+      output arvalid,
+      input arready,
+      output araddr,
+      output arprot,
+      input rvalid,
+      output rready,
+      input rdata,
+      input rresp
   );
   modport slv(
-      input awvalid, output awready, input awaddr, input awprot,
-      input wvalid, output wready, input wdata, input wstrb,
-      output bvalid, input bready, output bresp,
-      input arvalid, output arready, input araddr, input arprot,
-      output rvalid, input rready, output rdata, output rresp
+      input awvalid,
+      output awready,
+      input awaddr,
+      input awprot,
+      input wvalid,
+      output wready,
+      input wdata,
+      input wstrb,
+      output bvalid,
+      input bready,
+      output bresp,
+      input arvalid,
+      output arready,
+      input araddr,
+      input arprot,
+      output rvalid,
+      input rready,
+      output rdata,
+      output rresp
   );
 endinterface

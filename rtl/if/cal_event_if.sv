@@ -6,9 +6,9 @@ interface cal_event_if;
   cal_event_t [2:0] ev;
 
   // ingress, per cycle
-  logic [2:0] refused_contract;   // starts refused whole
-  logic [2:0] refused_overflow;   // starts refused at admission
-  logic [1:0] contract_events;    // discard runs outside a frame
+  logic [2:0] refused_contract;  // starts refused whole
+  logic [2:0] refused_overflow;  // starts refused at admission
+  logic [1:0] contract_events;  // discard runs outside a frame
 
   modport edt(output ev);
   modport ing(output refused_contract, output refused_overflow, output contract_events);

@@ -4,9 +4,9 @@ interface cal_ilm_wr_if;
 
   logic        valid;
   cal_ilm_wr_t wr;
-  logic        ready;               // the queue has a free place
-  logic        idle;                // queue empty and every accepted write landed
-  logic        sweep;               // clear sweep running, lookups miss without a read
+  logic        ready;  // the queue has a free place
+  logic        idle;  // queue empty and every accepted write landed
+  logic        sweep;  // clear sweep running, lookups miss without a read
 
   modport eng(output valid, output wr, output sweep, input ready, input idle);
   modport ram(input valid, input wr, input sweep, output ready, output idle);

@@ -4,7 +4,7 @@ interface cal_lookup_if;
 
   logic            req_valid;
   cal_lookup_req_t req;
-  logic            req_ready;       // low for a read in a write cycle
+  logic            req_ready;  // low for a read in a write cycle
   logic            rsp_valid;
   cal_lookup_rsp_t rsp;
 

@@ -52,7 +52,7 @@ package cal_pkg;
   typedef struct packed {
     logic               valid;
     logic               start;
-    logic               eop;      // end of frame
+    logic               eop;    // end of frame
     logic [EMPTY_W-1:0] empty;
     logic               error;
     logic [PORT_W-1:0]  port;
@@ -108,7 +108,8 @@ package cal_pkg;
     case (cause)
       CAUSE_NONE: return ACT_FORWARD;
       CAUSE_NOT_MPLS, CAUSE_RESERVED_LABEL, CAUSE_TTL_EXPIRED, CAUSE_OUT_OF_BLOCK,
-      CAUSE_POP_PAYLOAD: return ACT_PUNT;
+      CAUSE_POP_PAYLOAD:
+      return ACT_PUNT;
       default: return ACT_DROP;
     endcase
   endfunction
@@ -153,7 +154,7 @@ package cal_pkg;
   typedef struct packed {
     logic [ILM_IDX_W-1:0] index;
     logic                 ctrl_we;
-    cal_ctrl_word_t       ctrl;     // whole word at index / 8
+    cal_ctrl_word_t       ctrl;      // whole word at index / 8
     logic                 slot_we;
     logic                 slot_num;
     cal_slot_t            slot;
@@ -175,14 +176,14 @@ package cal_pkg;
     logic [SEQ_W-1:0]   seq;
     logic               epoch;
     logic [LABEL_W-1:0] base;
-    cal_cause_e         cause;     // parse cause or CAUSE_NONE
+    cal_cause_e         cause;  // parse cause or CAUSE_NONE
     cal_hdr_t           hdr;
   } cal_desc_t;
 
   typedef struct packed {
     logic [SEQ_W-1:0] seq;
-    cal_cause_e       cause;       // final start cause
-    logic             slot_num;    // slot read, for checkers
+    cal_cause_e       cause;     // final start cause
+    logic             slot_num;  // slot read, for checkers
     cal_slot_t        slot;
     cal_hdr_t         hdr;
   } cal_result_t;
@@ -190,7 +191,7 @@ package cal_pkg;
   // Lookup request and response between a pipe and its replica
   typedef struct packed {
     logic [SEQ_W-1:0]     seq;
-    logic                 read;    // clear for a token that skips the RAM
+    logic                 read;   // clear for a token that skips the RAM
     logic                 epoch;
     logic [ILM_IDX_W-1:0] index;
   } cal_lookup_req_t;
@@ -208,7 +209,7 @@ package cal_pkg;
     logic             valid;
     logic [SEQ_W-1:0] seq;
     cal_action_e      action;
-    cal_cause_e       cause;       // start cause
+    cal_cause_e       cause;      // start cause
     cal_abort_e       abort;
     logic             mac_error;
   } cal_event_t;
