@@ -210,7 +210,9 @@ module cal_ilm_replica
     use_staged = entry.pend && (entry.tag == data_tag.epoch);
     select_num = use_staged ? !entry.sel : entry.sel;
     select_slot = data_slot[select_num];
-    select_hit = (use_staged || entry.live) && (select_slot.op != OP_INVALID);
+    // Operations 5 to 7 are undefined and miss like INVALID
+    select_hit = (use_staged || entry.live) && (select_slot.op != OP_INVALID) &&
+        (select_slot.op <= OP_SWAP_PUSH2);
     if (!select_hit) begin
       select_slot = '0;
     end
