@@ -3,6 +3,7 @@ include tools/synth.mk
 include dv/tb/targets.mk
 include dv/tb/txn_targets.mk
 include dv/coverage/coverage.mk
+include dv/formal/formal.mk
 
 BUILD := build
 PYTHON ?= python3
@@ -38,7 +39,7 @@ TEST_OUT := $(BUILD)/test
 TEST_TIMEOUT ?= 600
 RUN_TEST := $(PYTHON) dv/run_test.py
 KNOWN_FAILURES := dv/tb/known_failures.txt
-CHECKER_LISTS := $(foreach unit,$(UNITS),dv/checkers/$(unit).f)
+CHECKER_LISTS := $(foreach unit,$(UNITS),dv/checkers/$(unit).f) dv/checkers/txn.f
 
 TB_TOP := cal_tb
 TB_LIST := dv/tb/tests.txt

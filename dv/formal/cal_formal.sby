@@ -1,0 +1,46 @@
+[tasks]
+order
+progress
+atomic
+commit
+ops
+
+# Full proofs by k-induction: order, progress and atomic. Bounded checks: commit to depth 21, which
+# reaches the first flip of the committed tag at step 12 but not a lookup of committed content, and
+# ops to depth 12.
+[options]
+order: mode prove
+order: depth 1
+order: timeout 1200
+progress: mode prove
+progress: depth 8
+progress: timeout 300
+atomic: mode prove
+atomic: depth 3
+atomic: timeout 1200
+commit: mode bmc
+commit: depth 21
+commit: timeout 900
+ops: mode bmc
+ops: depth 12
+ops: timeout 300
+
+[engines]
+order: smtbmc bitwuzla
+progress: smtbmc yices
+atomic: smtbmc bitwuzla
+commit: abc bmc3
+ops: smtbmc yices
+
+[script]
+order: read_slang -f dv/formal/formal.f --top cal_formal_top -G RTL_ENGINE=0 -G CHECK_PROGRESS=0 -G CHECK_COMMIT=0 -G CHECK_ATOMIC=0 -G CHECK_OPS=0
+progress: read_slang -f dv/formal/formal.f --top cal_formal_top -G RTL_ENGINE=0 -G CHECK_ORDER=0 -G CHECK_COMMIT=0 -G CHECK_ATOMIC=0 -G CHECK_OPS=0
+atomic: read_slang -f dv/formal/formal.f -f rtl/update/update.f --top cal_formal_top -G CHECK_ORDER=0 -G CHECK_PROGRESS=0 -G CHECK_COMMIT=0 -G CHECK_OPS=0 -G DEFINED_OPS=0
+commit: read_slang -f dv/formal/formal.f -f rtl/update/update.f --top cal_formal_top -G CHECK_ORDER=0 -G CHECK_PROGRESS=0 -G CHECK_ATOMIC=0 -G CHECK_OPS=0
+ops: read_slang -f dv/formal/formal.f --top cal_formal_top -G RTL_ENGINE=0 -G CHECK_ORDER=0 -G CHECK_PROGRESS=0 -G CHECK_COMMIT=0 -G CHECK_ATOMIC=0
+prep -top cal_formal_top
+
+[files]
+rtl rtl
+dv/models dv/models
+dv/formal dv/formal

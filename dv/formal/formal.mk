@@ -1,0 +1,27 @@
+# FORMAL
+# Each task of the proof file runs in its own folder under build/formal. The summary fails the
+# target when a task fails, stays undecided, runs out of time or does not run at all.
+
+SBY ?= sby
+PYTHON ?= python3
+FORMAL_OUT := $(or $(BUILD),build)/formal
+FORMAL_SBY := dv/formal/cal_formal.sby
+FORMAL_PREFIX := $(FORMAL_OUT)/cal_formal
+FORMAL_TASKS := order progress atomic commit ops
+FORMAL_JOBS ?= $(shell nproc)
+
+.PHONY: formal $(addprefix formal-,$(FORMAL_TASKS))
+
+formal:
+	@rm -rf $(addprefix $(FORMAL_PREFIX)_,$(FORMAL_TASKS))
+	@mkdir -p $(FORMAL_OUT)
+	@$(SBY) -f -j $(FORMAL_JOBS) --prefix $(FORMAL_PREFIX) $(FORMAL_SBY) $(FORMAL_TASKS) \
+	  >$(FORMAL_OUT)/sby.log 2>&1 || true
+	@$(PYTHON) dv/formal/formal_summary.py --prefix $(FORMAL_PREFIX) $(FORMAL_TASKS)
+
+# One task alone, for debugging
+$(addprefix formal-,$(FORMAL_TASKS)): formal-%:
+	@rm -rf $(FORMAL_PREFIX)_$*
+	@mkdir -p $(FORMAL_OUT)
+	@$(SBY) -f --prefix $(FORMAL_PREFIX) $(FORMAL_SBY) $* >$(FORMAL_OUT)/sby-$*.log 2>&1 || true
+	@$(PYTHON) dv/formal/formal_summary.py --prefix $(FORMAL_PREFIX) $*
