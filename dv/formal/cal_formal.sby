@@ -5,9 +5,9 @@ atomic
 commit
 ops
 
-# Full proofs by k-induction: order, progress and atomic. Bounded checks: commit to depth 21, which
-# reaches the first flip of the committed tag at step 12 but not a lookup of committed content, and
-# ops to depth 12.
+# Full proofs by k-induction: order, progress, atomic and ops. Bounded check: commit to depth 21,
+# which reaches the first flip of the committed tag at step 12 but not a lookup of committed
+# content, which needs more than 25 steps.
 [options]
 order: mode prove
 order: depth 1
@@ -21,8 +21,8 @@ atomic: timeout 1200
 commit: mode bmc
 commit: depth 21
 commit: timeout 900
-ops: mode bmc
-ops: depth 12
+ops: mode prove
+ops: depth 2
 ops: timeout 300
 
 [engines]

@@ -1177,8 +1177,8 @@ module cal_formal_top
     assign replica_idle[0] = ilm_wr0.idle;
     assign replica_idle[1] = ilm_wr1.idle;
 
-    // The property. The replica answers a hit for any operation but INVALID, and the defined
-    // operations task checks what 5 to 7 do.
+    // The property. Undefined operations miss like INVALID, so the decoded answer follows the slot
+    // the frame is entitled to.
     view_t seen;
     view_t entitled;
 
@@ -1186,7 +1186,7 @@ module cal_formal_top
     assign seen.found = rsp[q].hit;
     assign seen.content = slot_content(rsp[q].slot);
     assign entitled.known = 1'b1;
-    assign entitled.found = watch_view.found && (watch_view.content.op != OP_INVALID);
+    assign entitled.found = watch_view.found && defined_op(watch_view.content.op);
     assign entitled.content = watch_view.content;
 
     always_comb begin
