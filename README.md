@@ -105,7 +105,7 @@ Verification results, also on this tree:
 | line and branch coverage of `rtl/` in Verilator | 99.6 % of line points, 99.5 % of branch points, 9 exclusions with reasons | `coverage` |
 | mutants (30 deliberate test bugs in copies) | 30 killed | `mutants` |
 | Murphi models of the transaction protocol | no error found | `model` |
-| commit atomicity and ordering at 16 entries | ordering, progress and atomicity proved by k-induction; command-level content bounded to depth 21; undefined operations bounded to depth 12 | `formal` |
+| commit atomicity and ordering at 16 entries | ordering, progress and atomicity proved by k-induction; command-level content bounded to depth 21; undefined operations miss, proved by k-induction | `formal` |
 
 ## Known issues
 
