@@ -124,6 +124,10 @@ Verification results, also on this tree:
 - The depth bounds of the editor's punt buffer (8 segments) and event queue (8 events) rest on an
   exhaustive model of its steering rules and on simulation, not on a proof on the RTL. Assertions
   guard both.
+- The proof that a frame reads what the commands committed before its number is bounded to depth 21,
+  which does not reach a lookup of committed content. That part rests on simulation, where the same
+  property runs as an assertion in every test. The proofs start from reset and do not cover a reset
+  in mid-run or refused pushes.
 - No test drives mostly punted short frames (33 to 40 bytes) at the full bus rate, which is where the
   punt path is most loaded.
 - When several causes reach the sticky register in one cycle, the tests accept any cause the
