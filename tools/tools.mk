@@ -5,8 +5,9 @@ SIM := poppy
 SIM_BUILD = $(SIM) sim --lint-only $(1) --top $(2)
 
 # $(call SIM_RUN,SOURCES,TOP,SEED,DUT,STATUS_FILE)
-# The DUT starts from random two-state values drawn from the same seed.
-SIM_RUN = $(SIM) sim $(1) --top $(2) --seed $(3) --two-state=random:$(3) --two-state-module $(4) --status $(5) --status-ended
+# The DUT starts from random two-state values drawn from the same seed. A run ends at its 100th
+# error, so that a fault that fires an assertion every cycle cannot fill the disk.
+SIM_RUN = $(SIM) sim $(1) --top $(2) --seed $(3) --stop-after-errors 100 --two-state=random:$(3) --two-state-module $(4) --status $(5) --status-ended
 
 # First word of the status file when the sources did not build
 SIM_REFUSED := refused
