@@ -45,6 +45,11 @@ def read_tests(paths):
     return tests
 
 
+def place_folders(plusargs, build, outdir):
+    """Puts the build and run folders in for {build} and {outdir}."""
+    return [word.replace("{build}", build).replace("{outdir}", outdir) for word in plusargs]
+
+
 def read_known(path):
     known = {}
     if not path or not os.path.exists(path):
@@ -132,10 +137,7 @@ def command_run(args):
         finish("-", "FAIL", "-", f"not in {args.list}")
         return
     seed, plusargs = tests[args.name]
-    # Plusargs name the build and run folders as {build} and {outdir}
-    places = {"{build}": args.build, "{outdir}": args.out}
-    for key, value in places.items():
-        plusargs = [word.replace(key, value) for word in plusargs]
+    plusargs = place_folders(plusargs, args.build, args.out)
 
     missing = missing_files(args.require)
     if missing:

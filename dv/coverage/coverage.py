@@ -13,7 +13,7 @@ import sys
 import time
 
 sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
-from run_test import ListError, read_known, read_rows, read_tests  # noqa: E402
+from run_test import ListError, place_folders, read_known, read_rows, read_tests  # noqa: E402
 
 PASS_LINE = re.compile(r"\bPASS\b")
 KEY_FIELD = re.compile("\x01([^\x02]*)\x02([^\x01]*)")
@@ -117,7 +117,7 @@ def run_one(args, build, name, seed, plusargs, out):
         return name, seed, "BUILD", "-", f"build {build.name} failed"
 
     # Frames written by the test stay beside its coverage data
-    words = [word.replace("{build}", args.build) for word in plusargs if not word.startswith("+outprefix=")]
+    words = [word for word in place_folders(plusargs, args.build, out) if not word.startswith("+outprefix=")]
     if len(words) != len(plusargs):
         words.append(f"+outprefix={os.path.join(out, name)}.")
     command = [build.binary, f"+verilator+seed+{seed}", f"+verilator+rand+reset+{args.init}",
