@@ -616,6 +616,7 @@ function automatic cal_tb_test cal_tb_create_test(string name, cal_tb_env env);
     "edit_latency": return cal_tb_create_edit_test(name, env);
     "edit_burst": return cal_tb_create_edit_test(name, env);
     "txn_boundary_sweep": return cal_tb_create_txn_test(name, env);
+    "txn_boundary_exact": return cal_tb_create_txn_test(name, env);
     "txn_same_word": return cal_tb_create_txn_test(name, env);
     "txn_limit_abort": return cal_tb_create_txn_test(name, env);
     "txn_refusals": return cal_tb_create_txn_test(name, env);

@@ -403,6 +403,164 @@ class cal_tb_txn_sweep_test extends cal_tb_txn_test;
   endtask
 endclass
 
+// COMMIT BOUNDARY UNDER FULL-RATE BINDING
+// Short frames fill every segment, so nearly every beat carries two starts and frames are bound in
+// every cycle, the cycle of the tag flip included. Each round stages new SWAP content (a new swap
+// label and next hop) on the traffic labels with the bus idle, starts a burst, and writes the COMMIT
+// at a CMD3 cycle that moves by one cycle a round against the burst. A frame on the wrong side of
+// LAST_BOUNDARY leaves with the other transaction's next hop and label, which the scoreboard sees.
+class cal_tb_txn_boundary_exact_test extends cal_tb_txn_test;
+  int rounds = 96;
+  int offsets = 48;
+  int lead = 32;              // cycles of traffic before the earliest CMD3 cycle
+  int tail = 96;              // cycles of traffic after the CMD3 write
+  int bind_margin = 16;       // start of a frame to its binding, loosely above the stage latencies
+  bit burst_on;
+
+  function new(cal_tb_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    keep_sent = 1;
+    min_len = 33;
+    max_len = 96;
+  endfunction
+
+  // Two-segment frames give two starts a beat, three-segment ones move the starts to segments 1 and 3
+  virtual function cal_tb_frame traffic_frame();
+    int roll = $urandom_range(99);
+    int len = roll < 50 ? 64 : roll < 75 ? $urandom_range(63, 33) : $urandom_range(96, 65);
+    return env.generator.make(KIND_FORWARD, len);
+  endfunction
+
+  // The driver never runs dry while the burst lasts
+  task fill();
+    cal_tb_frame frame;
+    while (burst_on) begin
+      while (env.driver.pending.size() < 6) begin
+        frame = traffic_frame();
+        env.driver.pending.push_back(frame);
+        sent.push_back(frame);
+      end
+      @(env.ctl.cb);
+    end
+  endtask
+
+  task stage_swaps(int unsigned labels[$], int unsigned marker);
+    int result;
+    foreach (labels[i]) env.commands.stage(env.random_entry(labels[i], swap_ops, {marker[7:0], 8'(i)}), result);
+  endtask
+
+  virtual task body();
+    int unsigned labels[$];
+    longint accepted[$];
+    int unsigned txn;
+    int result;
+    longint burst_start;
+    longint target;
+    longint when;
+    int value;
+    if ($value$plusargs("rounds=%d", value)) rounds = value;
+    set_block(0);
+    env.wait_sweep();
+
+    // Two neighbours in one control word and four labels elsewhere
+    labels.push_back(32 + 8 * $urandom_range(env.ilm_entries / 8 - 8));
+    labels.push_back(labels[0] + 1);
+    taken[labels[0]] = 1;
+    taken[labels[1]] = 1;
+    pick_in_block(4, labels);
+    stage_swaps(labels, 1);
+    commit_wait();
+    set_traffic(labels);
+
+    for (int r = 0; r < rounds; r++) begin
+      // New content lands while the bus is idle, so the COMMIT waits for no write
+      stage_swaps(labels, r + 2);
+      wait_quiet(32);
+
+      burst_start = env.cycle;
+      burst_on = 1;
+      fork
+        fill();
+      join_none
+      target = burst_start + lead + r % offsets;
+      txn = cal_ref_open_id();
+      push_at(env.commands.opcode_word(OPCODE_COMMIT), target, 0, result, when);
+      accepted.push_back(when);
+      finish(txn, result);
+      while (env.cycle < when + tail) @(env.ctl.cb);
+      burst_on = 0;
+      env.wait_sent();
+    end
+
+    wait_cycles(200);
+    check_rounds(accepted);
+    env.commands.check_status();
+  endtask
+
+  // Every boundary lies between busy beats near its CMD3 write, and no beat's pair is split
+  task check_rounds(longint accepted[$]);
+    cal_tb_frame by_seq[int unsigned];
+    int starts_at[longint];
+    int before_pair;
+    int after_pair;
+    int apart;
+    int busy = 0;
+    int between_pairs = 0;
+    int lag_seen[int];
+    cal_tb_frame last;
+    cal_tb_frame first;
+    int lag;
+
+    check_pairs(before_pair, after_pair, apart);
+    foreach (sent[i]) begin
+      if (!sent[i].started) continue;
+      if (sent[i].admitted) by_seq[sent[i].seq] = sent[i];
+      if (!starts_at.exists(sent[i].start_cycle)) starts_at[sent[i].start_cycle] = 0;
+      starts_at[sent[i].start_cycle]++;
+    end
+    if (boundaries.size() != accepted.size() + 1)
+      env.scoreboard.fail($sformatf("%0d boundaries for %0d swept commits", boundaries.size(), accepted.size()));
+
+    // The first boundary belongs to the set-up commit
+    foreach (accepted[r]) begin
+      int unsigned boundary = boundaries[r+1];
+      bit gap = 0;
+      if (!by_seq.exists(boundary) || !by_seq.exists(boundary - 1)) begin
+        env.scoreboard.fail($sformatf("round %0d: boundary %0d has no admitted frame on both sides", r, boundary));
+        continue;
+      end
+      last = by_seq[boundary-1];
+      first = by_seq[boundary];
+
+      // The flip follows the write, and the boundary is latched within 64 cycles of the head
+      if (first.start_cycle + bind_margin < accepted[r] || last.start_cycle > accepted[r] + 64 + bind_margin)
+        env.scoreboard.fail($sformatf("round %0d: CMD3 accepted in cycle %0d, boundary %0d between frames started in cycles %0d and %0d",
+                                      r, accepted[r], boundary, last.start_cycle, first.start_cycle));
+
+      // Frames were bound in every cycle around the flip
+      for (longint c = last.start_cycle - 8; c <= first.start_cycle + 8; c++) if (!starts_at.exists(c)) gap = 1;
+      if (gap)
+        env.scoreboard.fail($sformatf("round %0d: a beat without a start next to boundary %0d", r, boundary));
+      else busy++;
+      if (by_seq.exists(boundary - 2) && by_seq.exists(boundary + 1)
+          && starts_at[last.start_cycle] == 2 && starts_at[first.start_cycle] == 2
+          && first.start_cycle == last.start_cycle + 1)
+        between_pairs++;
+      lag = int'(first.start_cycle - accepted[r]);
+      lag_seen[lag] = 1;
+    end
+
+    $display("%s: %0d swept commits, %0d with a start in every beat around the boundary, %0d between two beats with two starts, %0d just before a beat with two starts, %0d just after one, %0d distinct CMD3-to-boundary-frame lags",
+             env.test_name, accepted.size(), busy, between_pairs, before_pair, after_pair, lag_seen.size());
+    if (before_pair == 0 || after_pair == 0 || between_pairs == 0)
+      env.scoreboard.fail("no boundary fell next to a beat with two starts");
+  endtask
+endclass
+
 // STAGING WRITES MEETING LOOKUPS
 // All traffic goes to the eight entries of one control word. Staging writes hit the entries being read
 // and their neighbours, entries are staged twice in one transaction, some rounds abort, and one entry
@@ -1458,6 +1616,7 @@ endclass
 
 function automatic cal_tb_test cal_tb_create_txn_test(string name, cal_tb_env env);
   cal_tb_txn_sweep_test sweep;
+  cal_tb_txn_boundary_exact_test boundary_exact;
   cal_tb_txn_same_word_test same_word;
   cal_tb_txn_limit_test limit;
   cal_tb_txn_refusal_test refusal;
@@ -1473,6 +1632,7 @@ function automatic cal_tb_test cal_tb_create_txn_test(string name, cal_tb_env en
   cal_tb_txn_latency_test latency;
   case (name)
     "txn_boundary_sweep": begin sweep = new(env); return sweep; end
+    "txn_boundary_exact": begin boundary_exact = new(env); return boundary_exact; end
     "txn_same_word": begin same_word = new(env); return same_word; end
     "txn_limit_abort": begin limit = new(env); return limit; end
     "txn_refusals": begin refusal = new(env); return refusal; end
