@@ -62,9 +62,11 @@ MODELS := $(wildcard dv/model/*.m)
 
 # MUTANTS
 MUTANT_TABLE := dv/mutants/mutants.tsv
+MUTANT_TARGETED := dv/mutants/targeted.tsv
 MUTANT_ENABLED := dv/mutants/enabled.txt
 MUTANT_SEED := dv/mutants/seed.txt
 MUTANT_COUNT ?= 30
+MUTANT_IDS ?=
 # Catching test of each unit's rows
 MUTANT_TESTS := common=frame_file_mix ingress=ingress_seed1 lookup=commit_traffic \
   update=update_random1 editor=edit_mix exception=exc_attribution regs=exc_registers
@@ -225,7 +227,8 @@ $(MODEL_OUT)/%.checked: dv/model/%.m
 	@touch $@
 
 # MUTANTS
-# The table is drawn once, and later draws only add rows.
+# The table is drawn once, and later draws only add rows. The targeted table holds hand-placed
+# rows for rules that the drawn lines miss. MUTANT_IDS runs only the rows named.
 
 mutants-draw:
 	$(PYTHON) dv/mutants/draw.py --table $(MUTANT_TABLE) --seed-file $(MUTANT_SEED) \
@@ -233,5 +236,5 @@ mutants-draw:
 	  $(UNIT_LISTS)
 
 mutants:
-	$(PYTHON) dv/mutants/run.py --table $(MUTANT_TABLE) --enabled $(MUTANT_ENABLED) \
-	  --out $(BUILD)/mutants --timeout $(TEST_TIMEOUT)
+	$(PYTHON) dv/mutants/run.py --table $(MUTANT_TABLE) --table $(MUTANT_TARGETED) \
+	  --enabled $(MUTANT_ENABLED) --out $(BUILD)/mutants --timeout $(TEST_TIMEOUT) $(MUTANT_IDS)

@@ -107,7 +107,7 @@ def run_test(root, test, timeout):
 
 def main():
     parser = argparse.ArgumentParser(description="Run each mutant of the table against its catching test.")
-    parser.add_argument("--table", required=True)
+    parser.add_argument("--table", required=True, action="append", help="table of rows, given once a table")
     parser.add_argument("--enabled", required=True, help="units whose mutants run")
     parser.add_argument("--waivers", default="dv/mutants/waivers.txt")
     parser.add_argument("--out", required=True)
@@ -116,11 +116,18 @@ def main():
     parser.add_argument("ids", nargs="*", help="run these rows only")
     args = parser.parse_args()
 
-    if not os.path.isfile(args.table):
-        sys.exit(f"mutants: missing table {args.table}")
+    rows = []
+    for table in args.table:
+        if not os.path.isfile(table):
+            sys.exit(f"mutants: missing table {table}")
+        rows.extend(read_table(table))
+    names = [row["id"] for row in rows]
+    repeated = sorted({name for name in names if names.count(name) > 1})
+    if repeated:
+        sys.exit("mutants: ids in more than one row: " + " ".join(repeated))
     enabled = {words[0] for _, words in read_words(args.enabled, "list of enabled units")}
     waivers = read_waivers(args.waivers)
-    rows = [row for row in read_table(args.table) if row["unit"] in enabled]
+    rows = [row for row in rows if row["unit"] in enabled]
     if args.ids:
         rows = [row for row in rows if row["id"] in args.ids]
     if not rows:
