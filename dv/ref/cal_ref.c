@@ -13,6 +13,9 @@
 #define MAX_LABELS 4
 #define FRAME_BYTES_MAX 65536
 #define EXPECT_LINE_MAX 256
+#define FRAMES_IN_FLIGHT 512
+#define RECENT_EVENTS 16
+#define CLEAR_SLACK_PLACES 32 /* eight beats from an input event to its naming */
 
 /* SLOT CONTENT */
 typedef struct {
@@ -45,6 +48,18 @@ typedef struct {
   unsigned index;
   slot_t slot;
 } staged_t;
+
+/* Where a frame started, and the cause it named */
+typedef struct {
+  unsigned long long place;
+  unsigned cause;
+} frame_place_t;
+
+typedef struct {
+  unsigned long long place;
+  unsigned cause;
+  int valid;
+} input_event_t;
 
 /* MODEL STATE */
 static struct {
@@ -82,17 +97,29 @@ static struct {
   unsigned last_state;
 
   unsigned long long counters[CAL_COUNTERS];
-  unsigned sticky_first; /* first cause in call order */
+  unsigned starts;
+
+  /* Places in the input stream: four a beat, in segment order */
+  unsigned long long beats;
+  unsigned long long place_now;
+  frame_place_t *frames; /* by number, for the frames started since init */
+  unsigned frame_room;
+
+  /* Sticky cause: the earliest place among the causes named since the clear */
   int sticky_valid;
+  unsigned sticky_cause;
+  unsigned long long sticky_place;
   unsigned sticky_seen;
   unsigned sticky_moved;
-  unsigned frame_first; /* first frame cause since the clear, frames in number order */
-  unsigned frame_first_seq;
-  int frame_first_valid;
-  unsigned input_first; /* first refusal or contract event since the clear */
-  unsigned input_mark;  /* frames started before it */
+  unsigned named_first; /* first cause in the order of the calls, for messages */
+  unsigned input_first; /* first refusal or contract event, for messages */
+  unsigned long long input_first_place;
   int input_first_valid;
-  unsigned starts;
+  int sticky_in_flight; /* cleared while frames were in flight */
+  unsigned long long clear_place;
+  unsigned clear_starts;
+  input_event_t recent[RECENT_EVENTS];
+  unsigned recent_next;
 
   int contract_mode;
   int hunt_run_open;
@@ -109,40 +136,51 @@ static int seq_at_or_after(unsigned seq, unsigned boundary) {
 }
 
 /* COUNTERS AND STICKY */
-static void note_sticky(unsigned cause) {
-  if (!m.sticky_valid) {
-    m.sticky_valid = 1;
-    m.sticky_first = cause;
+static void note_sticky(unsigned cause, unsigned long long place) {
+  if (m.sticky_seen == 0) {
+    m.named_first = cause;
   }
   m.sticky_seen |= 1u << cause;
+  if (m.sticky_in_flight && place < m.clear_place) {
+    return;
+  }
+  if (!m.sticky_valid || place < m.sticky_place) {
+    m.sticky_valid = 1;
+    m.sticky_cause = cause;
+    m.sticky_place = place;
+  }
 }
 
-/* A frame's cause is taken when it ends at the editor, in number order. */
+/* A frame's cause is placed at its start segment, whenever it is named. */
 static void record_frame_cause(unsigned cause, unsigned seq) {
+  unsigned long long place = m.place_now;
+
   if (cause == CAL_CAUSE_NONE) {
     return;
   }
   m.counters[cause]++;
-  note_sticky(cause);
-  if (!m.frame_first_valid) {
-    m.frame_first_valid = 1;
-    m.frame_first = cause;
-    m.frame_first_seq = seq;
+  if (seq < m.starts && m.frames != NULL) {
+    place = m.frames[seq].place;
+    m.frames[seq].cause = cause;
   }
+  note_sticky(cause, place);
 }
 
-/*
- * Refusals and contract events are taken at the input. A frame started before
- * the first of them may or may not have ended at the editor by then.
- */
+/* Refusals and contract events are named at once, at the segment being handled. */
 static void record_input_cause(unsigned cause, int counter) {
+  input_event_t *event = &m.recent[m.recent_next];
+
   m.counters[counter]++;
-  note_sticky(cause);
-  if (!m.input_first_valid) {
+  note_sticky(cause, m.place_now);
+  if (!m.input_first_valid && !(m.sticky_in_flight && m.place_now < m.clear_place)) {
     m.input_first_valid = 1;
     m.input_first = cause;
-    m.input_mark = m.starts;
+    m.input_first_place = m.place_now;
   }
+  event->place = m.place_now;
+  event->cause = cause;
+  event->valid = 1;
+  m.recent_next = (m.recent_next + 1) % RECENT_EVENTS;
 }
 
 unsigned cal_ref_counter_lo(int index) {
@@ -160,31 +198,77 @@ unsigned cal_ref_counter_hi(int index) {
 }
 
 unsigned cal_ref_sticky(void) {
-  return m.sticky_valid ? (0x80000000u | m.sticky_first) : 0;
+  return m.sticky_valid ? (0x80000000u | m.sticky_cause) : 0;
 }
 
 unsigned cal_ref_sticky_seen(void) { return m.sticky_seen; }
 
+unsigned cal_ref_sticky_named_first(void) { return m.sticky_seen ? m.named_first : 0; }
+
+unsigned cal_ref_sticky_input_first(void) {
+  if (!m.input_first_valid) {
+    return 0;
+  }
+  return 0x80000000u | (m.input_first_place > m.sticky_place ? 0x40000000u : 0) | m.input_first;
+}
+
+int cal_ref_sticky_exact(void) { return !m.sticky_in_flight && m.sticky_moved == 0; }
+
+/*
+ * After a clear with frames in flight, a frame that started before the write
+ * may be named on either side of it, and frames are named in number order.
+ * STICKY then holds the cause of one of the frames that were in flight, the
+ * earliest cause placed after the write, or nothing.
+ */
 unsigned cal_ref_sticky_allowed(void) {
   unsigned allowed = m.sticky_moved;
+  unsigned first;
+  unsigned seq;
+  int i;
 
-  if (m.frame_first_valid &&
-      (!m.input_first_valid || !seq_at_or_after(m.frame_first_seq, m.input_mark))) {
-    allowed |= 1u << m.frame_first;
+  if (!m.sticky_in_flight) {
+    return allowed | (m.sticky_valid ? 1u << m.sticky_cause : 0);
   }
-  if (m.input_first_valid) {
-    allowed |= 1u << m.input_first;
+  first = m.clear_starts > FRAMES_IN_FLIGHT ? m.clear_starts - FRAMES_IN_FLIGHT : 0;
+  for (seq = first; seq < m.clear_starts && seq < m.starts; seq++) {
+    if (m.frames[seq].cause != CAL_CAUSE_NONE) {
+      allowed |= 1u << m.frames[seq].cause;
+    }
+  }
+  for (i = 0; i < RECENT_EVENTS; i++) {
+    if (m.recent[i].valid && m.recent[i].place < m.clear_place &&
+        m.recent[i].place + CLEAR_SLACK_PLACES >= m.clear_place) {
+      allowed |= 1u << m.recent[i].cause;
+    }
+  }
+  if (m.sticky_valid) {
+    allowed |= 1u << m.sticky_cause;
   }
   return allowed;
 }
 
-void cal_ref_sticky_clear(void) {
+static void sticky_reset(void) {
   m.sticky_valid = 0;
-  m.sticky_first = 0;
+  m.sticky_cause = 0;
+  m.sticky_place = 0;
   m.sticky_seen = 0;
   m.sticky_moved = 0;
-  m.frame_first_valid = 0;
+  m.sticky_in_flight = 0;
   m.input_first_valid = 0;
+}
+
+void cal_ref_sticky_clear(void) { sticky_reset(); }
+
+/*
+ * Causes placed before the write are left out of cal_ref_sticky() and go into
+ * the allowed set, so cal_ref_sticky() gives the earliest cause placed at or
+ * after the write.
+ */
+void cal_ref_sticky_clear_in_flight(void) {
+  sticky_reset();
+  m.sticky_in_flight = 1;
+  m.clear_place = (m.beats + 1) * 4;
+  m.clear_starts = m.starts;
 }
 
 int cal_ref_moved(unsigned from, unsigned to) {
@@ -196,6 +280,27 @@ int cal_ref_moved(unsigned from, unsigned to) {
   if (to >= CAL_CAUSE_TRUNCATED && to <= CAL_CAUSE_PUNT_OVERFLOW) {
     m.sticky_seen |= 1u << to;
     m.sticky_moved |= 1u << to;
+  }
+  return 0;
+}
+
+/* The frame keeps its place, so STICKY changes only if it held this frame's cause. */
+int cal_ref_frame_moved(unsigned seq, unsigned to) {
+  unsigned from;
+
+  if (seq >= m.starts || to < CAL_CAUSE_TRUNCATED || to > CAL_CAUSE_PUNT_OVERFLOW) {
+    return CAL_REF_E_ARGUMENT;
+  }
+  from = m.frames[seq].cause;
+  if (from == CAL_CAUSE_NONE || m.counters[from] == 0) {
+    return CAL_REF_E_ARGUMENT;
+  }
+  m.counters[from]--;
+  m.counters[to]++;
+  m.frames[seq].cause = to;
+  m.sticky_seen |= 1u << to;
+  if (m.sticky_valid && m.sticky_place == m.frames[seq].place) {
+    m.sticky_cause = to;
   }
   return 0;
 }
@@ -222,6 +327,7 @@ int cal_ref_init(unsigned ilm_entries) {
   free(m.block_commits);
   free(m.staged_stamp);
   free(m.staged_slot);
+  free(m.frames);
   memset(&m, 0, sizeof(m));
 
   m.entries = ilm_entries;
@@ -883,12 +989,30 @@ void cal_ref_contract_event(void) {
   record_input_cause(CAL_CAUSE_CONTRACT, CAL_COUNT_CONTRACT_EVENT);
 }
 
+/* The place of each admitted frame's start, kept by number */
+static void note_start(void) {
+  if (m.starts == m.frame_room) {
+    unsigned room = m.frame_room ? 2 * m.frame_room : 4096;
+    frame_place_t *grown = (frame_place_t *)realloc(m.frames, sizeof(frame_place_t) * (size_t)room);
+    if (grown == NULL) {
+      fprintf(stderr, "cal_ref: no memory for the places of %u frames\n", room);
+      exit(1);
+    }
+    m.frames = grown;
+    m.frame_room = room;
+  }
+  m.frames[m.starts].place = m.place_now;
+  m.frames[m.starts].cause = CAL_CAUSE_NONE;
+  m.starts++;
+}
+
 /* Flags of segments that are not valid are ignored. */
 unsigned cal_ref_beat(unsigned valid, unsigned start, unsigned end, unsigned empty) {
   unsigned events = 0;
   int starts = 0;
   int s;
 
+  m.beats++;
   for (s = 0; s < 4; s++) {
     unsigned event = 0;
     int is_start = (start >> s) & 1;
@@ -898,6 +1022,7 @@ unsigned cal_ref_beat(unsigned valid, unsigned start, unsigned end, unsigned emp
     if (!((valid >> s) & 1)) {
       continue;
     }
+    m.place_now = m.beats * 4 + (unsigned)s;
     if (is_start) {
       starts++;
       if (m.contract_mode == MODE_FRAME) {
@@ -910,7 +1035,7 @@ unsigned cal_ref_beat(unsigned valid, unsigned start, unsigned end, unsigned emp
         m.contract_mode = is_end ? MODE_HUNT : MODE_REFUSED;
       } else {
         event |= CAL_SEG_START;
-        m.starts++;
+        note_start();
         m.contract_mode = MODE_FRAME;
       }
     } else if (m.contract_mode == MODE_FRAME) {

@@ -34,16 +34,27 @@
  *
  * STICKY CAUSE
  *
- * Frames take their cause when they end at the editor, in number order, and
- * refusals and contract events take theirs at the input. cal_ref_sticky()
- * gives the first cause in the order of the calls, and
- * cal_ref_sticky_allowed() the causes that STICKY may hold under the ordering
- * rule (one bit where the order is decided). Clear the sticky cause only
- * while no frame is in flight.
+ * Every cause has a place in the input stream, four places a beat in segment
+ * order. A frame's cause, whether admitted, refused or aborted, is placed at
+ * its start segment, and a contract event at the first segment of its run.
+ * cal_ref_sticky() gives the cause with the earliest place among those named
+ * since the clear, whatever the order of the calls. Call
+ * cal_ref_sticky_clear() for a clear or reset with no frame in flight, after
+ * which cal_ref_sticky() is exact. Call cal_ref_sticky_clear_in_flight() for
+ * a clear under traffic; cal_ref_sticky() then gives the earliest cause placed
+ * after the write, and cal_ref_sticky_allowed() every cause that STICKY may
+ * hold, because a frame started before the write may be named on either side
+ * of it. cal_ref_sticky_exact() tells which case holds, and
+ * cal_ref_sticky_named_first() gives the first cause in the order of the calls.
+ * cal_ref_sticky_input_first() gives the first refusal or contract event since
+ * the clear in bits 3:0, bit 31 when there is one and bit 30 when it is placed
+ * after the cause that cal_ref_sticky() gives.
  *
- * cal_ref_moved() takes a timing-dependent outcome that the testbench read
- * from the device, such as a punted frame counted as PUNT_OVERFLOW: one count
- * moves from counter 'from' to counter 'to'.
+ * cal_ref_frame_moved() takes a timing-dependent outcome that the testbench
+ * read from the device, such as a punted frame counted as PUNT_OVERFLOW: frame
+ * seq names cause 'to' in place of its own, and the sticky cause stays exact.
+ * cal_ref_moved() does the same for a count whose frame is not known, and
+ * leaves the sticky cause to the allowed set.
  */
 #ifndef CAL_REF_H
 #define CAL_REF_H
@@ -172,9 +183,14 @@ unsigned cal_ref_counter_lo(int index);
 unsigned cal_ref_counter_hi(int index);
 unsigned cal_ref_sticky(void);
 unsigned cal_ref_sticky_seen(void);
+unsigned cal_ref_sticky_named_first(void);
+unsigned cal_ref_sticky_input_first(void);
 unsigned cal_ref_sticky_allowed(void);
+int cal_ref_sticky_exact(void);
 void cal_ref_sticky_clear(void);
+void cal_ref_sticky_clear_in_flight(void);
 int cal_ref_moved(unsigned from, unsigned to);
+int cal_ref_frame_moved(unsigned seq, unsigned to);
 
 #ifdef __cplusplus
 }

@@ -883,8 +883,8 @@ static void test_contract(void) {
 }
 
 /*
- * Frames take their cause in number order when they end at the editor, and a
- * refusal or contract event may come before a frame that started earlier.
+ * STICKY holds the cause placed earliest in the input, although frames name
+ * theirs at the editor and refusals and contract events at the input.
  */
 static void test_sticky_order(void) {
   static const unsigned one_segment_empty[] = {0, 0, 0, 0};
@@ -898,26 +898,30 @@ static void test_sticky_order(void) {
   mpls(&miss_frame, 64, 0, miss_stack, 1, 0x45);
   mpls(&ttl_frame, 64, 0, ttl_stack, 1, 0x45);
   CHECK_EQ(cal_ref_sticky_allowed(), 0);
+  CHECK(cal_ref_sticky_exact());
 
-  /* Two frames, no input event: the earlier number */
+  /* Two frames of one beat, named in either order: the first segment */
   CHECK_EQ(beat(0xF, 0x5, 0xA, NULL), CAL_SEG_START | (CAL_SEG_END << 8) | (CAL_SEG_START << 16) |
                                           (CAL_SEG_END << 24));
-  run(0, &miss_frame, 0, &result);
   run(1, &ttl_frame, 0, &result);
+  CHECK_EQ(cal_ref_sticky(), 0x80000000u | CAL_CAUSE_TTL_EXPIRED);
+  run(0, &miss_frame, 0, &result);
   CHECK_EQ(cal_ref_sticky(), 0x80000000u | CAL_CAUSE_ILM_MISS);
   CHECK_EQ(cal_ref_sticky_allowed(), 1u << CAL_CAUSE_ILM_MISS);
 
-  /* A contract event after frames 2 and 3 started: frame 2 or the event */
+  /* A contract event named before frames 2 and 3, which started earlier: frame 2 */
   cal_ref_sticky_clear();
   CHECK_EQ(beat(0xF, 0x5, 0xA, NULL), CAL_SEG_START | (CAL_SEG_END << 8) | (CAL_SEG_START << 16) |
                                           (CAL_SEG_END << 24));
   CHECK_EQ(beat(0x1, 0x0, 0x0, NULL), CAL_SEG_DISCARD | CAL_SEG_RUN);
-  CHECK_EQ(cal_ref_sticky_allowed(), 1u << CAL_CAUSE_CONTRACT);
+  CHECK_EQ(cal_ref_sticky(), 0x80000000u | CAL_CAUSE_CONTRACT);
   run(2, &ttl_frame, 0, &result);
   run(3, &miss_frame, 0, &result);
-  CHECK_EQ(cal_ref_sticky_allowed(), (1u << CAL_CAUSE_CONTRACT) | (1u << CAL_CAUSE_TTL_EXPIRED));
+  CHECK_EQ(cal_ref_sticky(), 0x80000000u | CAL_CAUSE_TTL_EXPIRED);
+  CHECK_EQ(cal_ref_sticky_allowed(), 1u << CAL_CAUSE_TTL_EXPIRED);
+  CHECK(cal_ref_sticky_exact());
 
-  /* A refusal before frame 4 starts: the refusal alone */
+  /* A refusal placed before frame 4: the refusal */
   cal_ref_sticky_clear();
   CHECK_EQ(beat(0x1, 0x1, 0x1, one_segment_empty), CAL_SEG_REFUSE);
   CHECK_EQ(beat(0x3, 0x1, 0x2, NULL), CAL_SEG_START | (CAL_SEG_END << 8));
@@ -925,25 +929,61 @@ static void test_sticky_order(void) {
   CHECK_EQ(cal_ref_sticky_allowed(), 1u << CAL_CAUSE_CONTRACT);
   CHECK_EQ(cal_ref_sticky(), 0x80000000u | CAL_CAUSE_CONTRACT);
 
+  /* A third start after frame 5 of its beat: frame 5, although the refusal is named first */
+  cal_ref_sticky_clear();
+  CHECK_EQ(beat(0xF, 0xD, 0x2, NULL), CAL_SEG_START | (CAL_SEG_END << 8) |
+                                          (CAL_SEG_START << 16) |
+                                          ((unsigned)(CAL_SEG_ABORT | CAL_SEG_REFUSE) << 24));
+  CHECK_EQ(cal_ref_sticky(), 0x80000000u | CAL_CAUSE_CONTRACT);
+  run(5, &miss_frame, 0, &result);
+  CHECK_EQ(cal_ref_sticky(), 0x80000000u | CAL_CAUSE_ILM_MISS);
+  run(6, &ttl_frame, CAL_FRAME_ABORT, &result);
+  CHECK_EQ(result.cause, CAL_CAUSE_CONTRACT);
+  CHECK_EQ(cal_ref_sticky(), 0x80000000u | CAL_CAUSE_ILM_MISS);
+  CHECK_EQ(beat(0x3, 0x0, 0x2, NULL), 0);
+
   /* A forwarded frame names no cause */
   cal_ref_sticky_clear();
   CHECK_EQ(swap_entry(100, 200, 1), 0);
-  commit_at(5);
+  commit_at(7);
+  CHECK_EQ(beat(0xF, 0x5, 0xA, NULL), CAL_SEG_START | (CAL_SEG_END << 8) | (CAL_SEG_START << 16) |
+                                          (CAL_SEG_END << 24));
   miss_stack[0] = label_word(100, 0, 1, 64);
   mpls(&miss_frame, 64, 0, miss_stack, 1, 0x45);
-  run(5, &miss_frame, CAL_FRAME_MAC_ERROR, &result);
+  run(7, &miss_frame, CAL_FRAME_MAC_ERROR, &result);
   CHECK_EQ(result.action, CAL_ACT_FORWARD);
   CHECK_EQ(cal_ref_sticky(), 0);
   CHECK_EQ(cal_ref_sticky_allowed(), 0);
 
-  /* Outcomes the testbench reads from the device */
-  run(6, &ttl_frame, 0, &result);
+  /* Outcomes the testbench reads from the device: frame 8 keeps its place */
+  run(8, &ttl_frame, 0, &result);
   CHECK_EQ(cal_ref_counter_lo(CAL_CAUSE_TTL_EXPIRED), 4);
-  CHECK_EQ(cal_ref_moved(CAL_CAUSE_TTL_EXPIRED, CAL_CAUSE_PUNT_OVERFLOW), 0);
+  CHECK_EQ(cal_ref_frame_moved(8, CAL_CAUSE_PUNT_OVERFLOW), 0);
   CHECK_EQ(cal_ref_counter_lo(CAL_CAUSE_TTL_EXPIRED), 3);
   CHECK_EQ(cal_ref_counter_lo(CAL_CAUSE_PUNT_OVERFLOW), 1);
-  CHECK_EQ(cal_ref_sticky_allowed(), (1u << CAL_CAUSE_TTL_EXPIRED) | (1u << CAL_CAUSE_PUNT_OVERFLOW));
+  CHECK_EQ(cal_ref_sticky(), 0x80000000u | CAL_CAUSE_PUNT_OVERFLOW);
+  CHECK(cal_ref_sticky_exact());
+  CHECK_EQ(cal_ref_frame_moved(7, CAL_CAUSE_PUNT_OVERFLOW), CAL_REF_E_ARGUMENT);
   CHECK_EQ(cal_ref_moved(CAL_CAUSE_OVERFLOW, CAL_CAUSE_PUNT_OVERFLOW), CAL_REF_E_ARGUMENT);
+  CHECK_EQ(cal_ref_moved(CAL_CAUSE_ILM_MISS, CAL_CAUSE_PUNT_OVERFLOW), 0);
+  CHECK(!cal_ref_sticky_exact());
+
+  /* A clear with frames 9 and 10 in flight: either frame, or the later contract event */
+  cal_ref_sticky_clear();
+  miss_stack[0] = label_word(102, 0, 1, 64);
+  mpls(&miss_frame, 64, 0, miss_stack, 1, 0x45);
+  CHECK_EQ(beat(0xF, 0x5, 0xA, NULL), CAL_SEG_START | (CAL_SEG_END << 8) | (CAL_SEG_START << 16) |
+                                          (CAL_SEG_END << 24));
+  cal_ref_sticky_clear_in_flight();
+  CHECK_EQ(beat(0x1, 0x0, 0x0, NULL), CAL_SEG_DISCARD | CAL_SEG_RUN);
+  run(9, &miss_frame, 0, &result);
+  run(10, &ttl_frame, 0, &result);
+  CHECK(!cal_ref_sticky_exact());
+  CHECK_EQ(cal_ref_sticky(), 0x80000000u | CAL_CAUSE_CONTRACT);
+  CHECK_EQ(cal_ref_sticky_allowed() & ((1u << CAL_CAUSE_ILM_MISS) | (1u << CAL_CAUSE_TTL_EXPIRED) |
+                                       (1u << CAL_CAUSE_CONTRACT)),
+           (1u << CAL_CAUSE_ILM_MISS) | (1u << CAL_CAUSE_TTL_EXPIRED) | (1u << CAL_CAUSE_CONTRACT));
+  CHECK_EQ(cal_ref_counter_lo(CAL_CAUSE_ILM_MISS), 3);
 }
 
 /* EXPECTED STACK LINES */
