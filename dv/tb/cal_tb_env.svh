@@ -36,6 +36,8 @@ class cal_tb_env;
   longint cycle_limit = 4000000;
   int drain_cycles = 4000;
 
+  int moved_frames;           // lost frames whose cause the model was told
+
   // Configuration at reset
   int unsigned etype = 32'h8847;
   int unsigned tag_types = 32'h88A8_8100;
@@ -175,6 +177,7 @@ class cal_tb_env;
   function void restart_model();
     if (cal_ref_init(ilm_entries) != 0) scoreboard.fail($sformatf("model refuses %0d entries", ilm_entries));
     cal_ref_config(etype, tag_types[15:0], tag_types[31:16], pipe_ttl);
+    moved_frames = 0;
     generator.base = 0;
     generator.pool.delete();
     generator.miss_labels.delete();
@@ -342,15 +345,49 @@ class cal_tb_env;
     end
   endtask
 
+  // A lost frame whose cause the test has told the model, so STICKY stays exact
+  function void frame_moved(cal_tb_frame frame, int cause);
+    if (cal_ref_frame_moved(frame.seq, cause) != 0)
+      scoreboard.fail($sformatf("model has no cause to move for %s", frame.describe()));
+    else moved_frames++;
+  endfunction
+
+  // Empty when STICKY holds what the model allows. The model gives the exact value after a clear or
+  // reset with no frame in flight. After a clear under traffic it gives a set, because a frame that
+  // started before the write may be named on either side of it. Under output stalls the device
+  // also names OVERFLOW and PUNT_OVERFLOW for frames the model cannot see, each at its own place.
+  function string sticky_mismatch(bit [31:0] value);
+    int unsigned expected = cal_ref_sticky();
+    int unsigned allowed = cal_ref_sticky_allowed();
+    int unknown = int'(scoreboard.adjust[CAUSE_OVERFLOW]) + scoreboard.punt_lost - moved_frames;
+    if (value[30:4] != 0) return $sformatf("STICKY 0x%08h sets reserved bits", value);
+    if (scoreboard.lossy && unknown > 0) begin
+      if (value[31] && (value[3:0] == CAUSE_OVERFLOW || value[3:0] == CAUSE_PUNT_OVERFLOW)) return "";
+      if (value != expected)
+        return $sformatf("STICKY 0x%08h, model 0x%08h or a stall cause", value, expected);
+      return "";
+    end
+    if (cal_ref_sticky_exact()) begin
+      if (value != expected) begin
+        int unsigned input_first = cal_ref_sticky_input_first();
+        return $sformatf("STICKY 0x%08h, model 0x%08h (causes named 0x%04h; first refusal or run %s)", value,
+                         expected, cal_ref_sticky_seen(), !input_first[31] ? "none" :
+                         $sformatf("cause %0d, placed %s", input_first[3:0], input_first[30] ? "later" : "no later"));
+      end
+      return "";
+    end
+    if (value[31] ? !allowed[value[3:0]] : expected[31])
+      return $sformatf("STICKY 0x%08h, model allows causes 0x%04h%s", value, allowed,
+                       expected[31] ? "" : " or none");
+    return "";
+  endfunction
+
   task check_sticky();
     bit [31:0] value;
-    int unsigned seen = cal_ref_sticky_seen();
-    if (scoreboard.lossy) seen |= (1 << CAUSE_OVERFLOW) | (1 << CAUSE_PUNT_OVERFLOW);
+    string mismatch;
     axi.read_ok(REG_STICKY, value);
-    if (value[31] != (seen != 0))
-      scoreboard.fail($sformatf("STICKY valid %0d, model saw causes 0x%04h", value[31], seen));
-    else if (value[31] && !seen[value[3:0]])
-      scoreboard.fail($sformatf("STICKY cause %0d, model saw causes 0x%04h", value[3:0], seen));
+    mismatch = sticky_mismatch(value);
+    if (mismatch != "") scoreboard.fail(mismatch);
   endtask
 
   function void summary();

@@ -27,9 +27,14 @@ import "DPI-C" function int unsigned cal_ref_counter_lo(int index);
 import "DPI-C" function int unsigned cal_ref_counter_hi(int index);
 import "DPI-C" function int unsigned cal_ref_sticky();
 import "DPI-C" function int unsigned cal_ref_sticky_seen();
+import "DPI-C" function int unsigned cal_ref_sticky_named_first();
+import "DPI-C" function int unsigned cal_ref_sticky_input_first();
 import "DPI-C" function void cal_ref_sticky_clear();
 import "DPI-C" function int unsigned cal_ref_sticky_allowed();
+import "DPI-C" function int cal_ref_sticky_exact();
+import "DPI-C" function void cal_ref_sticky_clear_in_flight();
 import "DPI-C" function int cal_ref_moved(int unsigned from, int unsigned to);
+import "DPI-C" function int cal_ref_frame_moved(int unsigned seq, int unsigned to);
 
 // Frame flags and results
 localparam int REF_FRAME_MAC_ERROR = 'h1;

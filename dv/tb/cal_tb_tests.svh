@@ -598,6 +598,7 @@ function automatic cal_tb_test cal_tb_create_test(string name, cal_tb_env env);
     "frame_file": begin file = new(env); return file; end
     "contract": begin contract = new(env); return contract; end
     "exc_attribution": return cal_tb_create_exc_test(name, env);
+    "exc_sticky_order": return cal_tb_create_exc_test(name, env);
     "exc_contract": return cal_tb_create_exc_test(name, env);
     "exc_mac_error": return cal_tb_create_exc_test(name, env);
     "exc_punt_overflow": return cal_tb_create_exc_test(name, env);

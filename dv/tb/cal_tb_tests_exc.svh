@@ -176,12 +176,10 @@ class cal_tb_exc_test extends cal_tb_test;
 
   task check_sticky(string name);
     bit [31:0] value;
-    int unsigned allowed = cal_ref_sticky_allowed();
+    string mismatch;
     env.axi.read_ok(REG_STICKY, value);
-    if (allowed == 0 && value != 0)
-      env.scoreboard.fail($sformatf("%s: STICKY 0x%08h, model has no cause", name, value));
-    else if (allowed != 0 && (!value[31] || !allowed[value[3:0]] || value[30:4] != 0))
-      env.scoreboard.fail($sformatf("%s: STICKY 0x%08h, model allows causes 0x%04h", name, value, allowed));
+    mismatch = env.sticky_mismatch(value);
+    if (mismatch != "") env.scoreboard.fail($sformatf("%s: %s", name, mismatch));
   endtask
 
   // CASES
@@ -414,6 +412,150 @@ class cal_tb_exc_attribution_test extends cal_tb_exc_test;
     settle();
     check_counters(case_name, 0);
     check_sticky(case_name);
+  endtask
+endclass
+
+// STICKY IN INPUT ORDER
+// Causes compete for STICKY. A frame that is dropped or punted names its cause only when its end
+// passes the editor, while a refusal or a discarded run is named at the input at once. Each case puts
+// such a frame ahead of a refusal, a third start or a run, in the same beat or the next, so the later
+// place is named first and the earlier frame must still win. The reverse order, the two frames of one
+// beat, and a long dropped frame ahead of a refusal follow. Every case starts from a clear with no
+// frame in flight, so the model gives the exact value. The last case clears STICKY while a frame is
+// in flight, and only there the check takes the set of causes the model allows.
+class cal_tb_exc_sticky_order_test extends cal_tb_exc_test;
+  int rounds = 4;
+
+  function new(cal_tb_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void configure();
+    quiet_bus();
+  endfunction
+
+  function cal_tb_frame one_segment();
+    return mpls($urandom_range(32, 20), base + LABEL_SWAP, 64, 0, 1);
+  endfunction
+
+  function cal_tb_frame placed(cal_tb_frame frame, int segment);
+    frame.start_segment = segment;
+    return frame;
+  endfunction
+
+  // A short frame headed for drop or punt, and the counter it moves
+  function cal_tb_frame late_frame(int round, output int counter, input int len = 0);
+    if (len == 0) len = $urandom_range(64, 33);
+    case (round % 3)
+      0: begin
+        counter = CAUSE_ILM_MISS;
+        return miss_frame(len);
+      end
+      1: begin
+        counter = CAUSE_TTL_EXPIRED;
+        return punt_frame(len);
+      end
+      default: begin
+        cal_tb_frame frame = punt_frame(len);
+        frame.mac_error = 1;
+        frame.error_segment = segments_of(frame) - 1;
+        counter = CAUSE_MAC_ERROR;
+        return frame;
+      end
+    endcase
+  endfunction
+
+  task clear_in_flight();
+    env.axi.write_ok(REG_STICKY, 32'h8000_0000);
+    cal_ref_sticky_clear_in_flight();
+  endtask
+
+  virtual task body();
+    cal_tb_frame frame;
+    int counter;
+    int value;
+    string mismatch;
+    bit [31:0] sticky;
+    if ($value$plusargs("rounds=%d", value)) rounds = value;
+    env.wait_sweep();
+    stage_directed();
+
+    for (int round = 0; round < rounds; round++) begin
+      // Admitted frame in segments 0 and 1, a one-segment frame refused in segment 2
+      begin_case($sformatf("late cause, refusal in its beat, round %0d", round));
+      add(placed(late_frame(round, counter), 0), counter);
+      add(placed(one_segment(), 2), CAUSE_CONTRACT);
+      add(forward_frame(), COUNT_FORWARD);
+      end_case();
+
+      // The same with a third start in segment 3
+      begin_case($sformatf("late cause, third start in its beat, round %0d", round));
+      add(placed(late_frame(round + 1, counter), 0), counter);
+      add(placed(one_segment(), 2), CAUSE_CONTRACT);
+      frame = placed(forward_frame($urandom_range(300, 100)), 3);
+      frame.third_start = 1;
+      add(frame, CAUSE_CONTRACT);
+      add(forward_frame(), COUNT_FORWARD);
+      end_case();
+
+      // Refusal at the start of the next beat
+      begin_case($sformatf("late cause, refusal in the next beat, round %0d", round));
+      add(placed(late_frame(round + 2, counter), 0), counter);
+      add(placed(one_segment(), 0), CAUSE_CONTRACT);
+      add(forward_frame(), COUNT_FORWARD);
+      end_case();
+
+      // A discarded run right behind the frame
+      begin_case($sformatf("late cause, then a discarded run, round %0d", round));
+      frame = late_frame(round, counter, $urandom_range(120, 33));
+      env.driver.pending.push_back(frame);
+      while (!frame.started) @(env.ctl.cb);
+      env.driver.add_orphans($urandom_range(3, 1), round % 2);
+      intend(counter);
+      intend(COUNT_CONTRACT_EVENT);
+      add(forward_frame(), COUNT_FORWARD);
+      end_case();
+
+      // A long frame, its cause named many beats after its start, then a refusal
+      begin_case($sformatf("long frame with a late cause, then a refusal, round %0d", round));
+      add(late_frame(round + 1, counter, $urandom_range(1500, 600)), counter);
+      add(one_segment(), CAUSE_CONTRACT);
+      add(forward_frame(), COUNT_FORWARD);
+      end_case();
+
+      // Reverse order: the refusal or the run comes first in the input
+      begin_case($sformatf("refusal, then a late cause in its beat, round %0d", round));
+      add(placed(one_segment(), 0), CAUSE_CONTRACT);
+      add(placed(late_frame(round, counter), 1), counter);
+      add(forward_frame(), COUNT_FORWARD);
+      end_case();
+
+      begin_case($sformatf("discarded run, then a late cause, round %0d", round));
+      env.driver.add_orphans($urandom_range(3, 1), round % 2);
+      intend(COUNT_CONTRACT_EVENT);
+      add(late_frame(round + 2, counter), counter);
+      add(forward_frame(), COUNT_FORWARD);
+      end_case();
+
+      // Two frames of one beat with different late causes
+      begin_case($sformatf("two late causes in one beat, round %0d", round));
+      add(placed(late_frame(round, counter), 0), counter);
+      add(placed(late_frame(round + 1, counter), 2), counter);
+      end_case();
+    end
+
+    // A clear while a long dropped frame is in flight: its cause or the later refusal's
+    begin_case("clear with a frame in flight");
+    frame = miss_frame(3000);
+    env.driver.pending.push_back(frame);
+    intend(CAUSE_ILM_MISS);
+    while (!frame.started) @(env.ctl.cb);
+    wait_cycles(4);
+    clear_in_flight();
+    add(one_segment(), CAUSE_CONTRACT);
+    add(forward_frame(), COUNT_FORWARD);
+    end_case();
+    if (cal_ref_sticky_exact()) env.scoreboard.fail("model still exact after a clear under traffic");
   endtask
 endclass
 
@@ -758,8 +900,8 @@ class cal_tb_exc_punt_overflow_test extends cal_tb_exc_test;
       if (!first_out && second_out)
         env.scoreboard.fail($sformatf("%s: frame 0x%08h left the punt port after 0x%08h of its beat was lost",
                                       case_name, seconds[i].id, firsts[i].id));
-      if (!first_out) void'(cal_ref_moved(CAUSE_TTL_EXPIRED, CAUSE_PUNT_OVERFLOW));
-      if (!second_out) void'(cal_ref_moved(CAUSE_TTL_EXPIRED, CAUSE_PUNT_OVERFLOW));
+      if (!first_out) env.frame_moved(firsts[i], CAUSE_PUNT_OVERFLOW);
+      if (!second_out) env.frame_moved(seconds[i], CAUSE_PUNT_OVERFLOW);
     end
     foreach (forwards[i])
       if (!env.scoreboard.matched.exists(forwards[i].id))
@@ -840,8 +982,7 @@ class cal_tb_exc_punt_stall_test extends cal_tb_exc_test;
       intend(cause);
       if (!env.scoreboard.matched.exists(sent[i].id)) begin
         lost++;
-        if (cal_ref_moved(cause, CAUSE_PUNT_OVERFLOW) != 0)
-          env.scoreboard.fail($sformatf("model has no count of cause %0d to move", cause));
+        env.frame_moved(sent[i], CAUSE_PUNT_OVERFLOW);
         intended[cause]--;
         intend(CAUSE_PUNT_OVERFLOW);
       end
@@ -1517,6 +1658,7 @@ endclass
 
 function automatic cal_tb_test cal_tb_create_exc_test(string name, cal_tb_env env);
   cal_tb_exc_attribution_test attribution;
+  cal_tb_exc_sticky_order_test sticky_order;
   cal_tb_exc_contract_test contract;
   cal_tb_exc_mac_error_test mac_error;
   cal_tb_exc_punt_overflow_test punt_overflow;
@@ -1527,6 +1669,7 @@ function automatic cal_tb_test cal_tb_create_exc_test(string name, cal_tb_env en
   cal_tb_exc_reset_test reset;
   case (name)
     "exc_attribution": begin attribution = new(env); return attribution; end
+    "exc_sticky_order": begin sticky_order = new(env); return sticky_order; end
     "exc_contract": begin contract = new(env); return contract; end
     "exc_mac_error": begin mac_error = new(env); return mac_error; end
     "exc_punt_overflow": begin punt_overflow = new(env); return punt_overflow; end
