@@ -71,7 +71,7 @@ MUTANT_IDS ?=
 MUTANT_TESTS := common=frame_file_mix ingress=ingress_seed1 lookup=commit_traffic \
   update=update_random1 editor=edit_mix exception=exc_attribution regs=exc_registers
 
-.PHONY: check lint elab test test-one tb model mutants mutants-draw clean versions FORCE
+.PHONY: check lint elab test ref-test test-one tb model mutants mutants-draw clean versions FORCE
 .PHONY: lint-lists lint-waivers $(LINT_RUNS) $(ELAB_RUNS)
 .PHONY: $(addprefix unit-,$(UNIT_TBS)) $(addprefix tb-,top $(UNIT_TBS))
 
@@ -192,8 +192,18 @@ $(foreach unit,$(UNIT_TBS),$(eval $(call unit_suite,$(unit))))
 
 UNIT_RESULTS := $(foreach unit,$(UNIT_TBS),$(UNIT_RESULTS_$(unit)))
 
-test: $(UNIT_RESULTS) $(TOP_RESULTS)
-	@$(RUN_TEST) summary --known $(KNOWN_FAILURES) $^
+test: ref-test $(UNIT_RESULTS) $(TOP_RESULTS)
+	@$(RUN_TEST) summary --known $(KNOWN_FAILURES) $(filter-out ref-test,$^)
+
+# The reference model's own directed checks, built without the DPI layer
+REF_TEST_OUT := $(BUILD)/ref
+
+ref-test:
+	@mkdir -p $(REF_TEST_OUT)
+	@$(CC) -std=gnu11 -O2 -Wall -Wextra -Werror -o $(REF_TEST_OUT)/test_ref dv/ref/test_ref.c dv/ref/cal_ref.c
+	@$(REF_TEST_OUT)/test_ref >$(REF_TEST_OUT)/test_ref.log 2>&1 \
+	  || { cat $(REF_TEST_OUT)/test_ref.log; echo "ref-test: the reference model failed its own checks"; exit 1; }
+	@echo "ref-test: $$(tail -n 1 $(REF_TEST_OUT)/test_ref.log)"
 
 # One test by name, for mutant runs and for debugging
 TEST_SUITE = $(if $(filter $(TEST),$(TOP_TESTS)),top,$(firstword $(foreach unit,$(UNIT_TBS),$(if $(filter $(TEST),$(UNIT_TESTS_$(unit))),$(unit)))))
