@@ -116,8 +116,7 @@ nonzero ``empty`` without ``end`` inside a frame       the open frame is aborted
 Flags of a segment whose ``valid`` is clear are ignored. After reset the checker hunts, so a frame cut
 by reset is never admitted. An aborted frame that was being forwarded has already left in part and
 ends with ``error`` on its last segment. Segments discarded outside a frame are not frames. Each
-hunting run increments the contract event counter once and sets the sticky cause to CONTRACT when
-it is clear.
+hunting run increments the contract event counter once and names the cause CONTRACT for ``STICKY``.
 
 Admission and sequence numbers
 ------------------------------
@@ -207,9 +206,16 @@ shares, so frames are released and rolled back one by one, and a 9,216-byte fram
 released to the punt port only after its end is written, and the punt port drains at the input rate
 while ``punt_ready`` is high. Punt port backpressure never stalls the main output.
 
-The sticky register takes the first cause after it is cleared. When several frames end in one cycle
-it takes the earliest in frame order, and frames ending at the editor come before refusals and
-contract events at the input in the same cycle.
+``STICKY`` holds the first cause in input order since it was last cleared. Every cause has a place
+in the input stream. The cause of a frame, whether admitted, refused or aborted, is placed at the
+frame's start segment, and a run of discarded segments outside a frame is placed at its first
+segment. Places are ordered by beat and, within a beat, by segment. Of the causes named after the
+clear, ``STICKY`` holds the one with the earliest place, even when a cause with a later place is
+named first. A refusal is named at the input at once, while the cause of an admitted frame is named
+when its end passes the editor. A clear takes effect for causes named after the write, so a clear
+while frames are in flight can be followed by the cause of a frame that started before the write.
+A cause named at the input is shown only once every frame placed before it has passed the editor,
+so a valid ``STICKY`` does not change until the next clear. After reset ``STICKY`` is clear.
 
 Lookup
 ------

@@ -2,7 +2,8 @@
 bind cal_exception cal_exception_chk #(
     .EVENTS       (EVENTS),
     .OUTCOME_PTR_W(OUTCOME_PTR_W),
-    .OUTCOME_DEPTH(OUTCOME_DEPTH)
+    .OUTCOME_DEPTH(OUTCOME_DEPTH),
+    .PLACE_W      (PLACE_W)
 ) u_exception_chk (
     .clk(clk),
     .rst(rst),
@@ -23,6 +24,15 @@ bind cal_exception cal_exception_chk #(
     .outcome_missing(outcome_missing),
     .outcome_level(outcome_level),
     .counter(counter),
+    .end_event(events.ev),
+    .input_valid(events.input_valid),
+    .input_cause(events.input_cause),
+    .input_place(events.input_place),
+    .pend_valid(pend_valid_q),
+    .pend_place(pend_place_q),
+    .ended(ended_q),
+    .edit_first(edit_first),
+    .take_input(take_input),
     .sticky_valid(sticky_valid_q),
     .sticky_cause(sticky_cause_q),
     .sticky_clear(stat.sticky_clear)

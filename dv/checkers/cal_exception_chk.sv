@@ -4,7 +4,8 @@ module cal_exception_chk
 #(
     parameter int unsigned EVENTS = 3,
     parameter int unsigned OUTCOME_PTR_W = 4,
-    parameter int unsigned OUTCOME_DEPTH = 8
+    parameter int unsigned OUTCOME_DEPTH = 8,
+    parameter int unsigned PLACE_W = 11
 ) (
     input logic clk,
     input logic rst,
@@ -28,14 +29,34 @@ module cal_exception_chk
     input logic [OUTCOME_PTR_W-1:0]       outcome_level,
     input logic [ NUM_COUNTERS-1:0][63:0] counter,
 
+    // event inputs
+    input cal_event_t [EVENTS-1:0] end_event,
+    input logic                    input_valid,
+    input cal_cause_e              input_cause,
+    input logic       [ SEQ_W-1:0] input_place,
+
     // sticky
-    input logic       sticky_valid,
-    input cal_cause_e sticky_cause,
-    input logic       sticky_clear
+    input logic                     pend_valid,
+    input logic       [PLACE_W-1:0] pend_place,
+    input logic       [PLACE_W-1:0] ended,
+    input logic                     edit_first,
+    input logic                     take_input,
+    input logic                     sticky_valid,
+    input cal_cause_e               sticky_cause,
+    input logic                     sticky_clear
 );
 
   localparam int unsigned MAX_STARTS = 2;
   localparam int unsigned PTR_W = $clog2(PUNT_BEATS) + 1;
+
+  // Frames in flight, plus those the editor holds and the event pipeline carries
+  localparam int unsigned PLACE_BOUND = MAX_IN_FLIGHT + 64;
+
+  initial begin
+    place_width :
+    assert (PLACE_BOUND < 2 ** (PLACE_W - 1))
+    else $error("places of %0d bits cannot order a lead of %0d frames", PLACE_W, PLACE_BOUND);
+  end
 
   logic [SEGS-1:0] punt_valid;
   logic [SEGS-1:0] punt_start;
@@ -159,8 +180,11 @@ module cal_exception_chk
   // COUNTERS
   for (genvar c = 0; c < NUM_COUNTERS; c++) begin : g_counter
     counter_never_decreases :
-    assert property (@(posedge clk) disable iff (rst)
-      !$past(rst) |-> counter[c] >= $past(counter[c]))
+    assert property (@(posedge clk) disable iff (rst) !$past(
+        rst
+    ) |-> counter[c] >= $past(
+        counter[c]
+    ))
     else $error("counter %0d decreased", c);
   end
 
@@ -176,6 +200,83 @@ module cal_exception_chk
       sticky_cause
   ))
   else $error("sticky cause changed while set");
+
+  // FRAME NUMBERS AND PLACES
+  // The unit numbers frame ends by counting them, and compares places on their low bits only.
+  logic [  SEQ_W-1:0] ends_seen_q;
+  logic [  SEQ_W-1:0] ends_next;
+  logic [  SEQ_W-1:0] last_place_q;
+  logic [ EVENTS-1:0] end_number_ok;
+  logic [  SEQ_W-1:0] place_step;
+  logic [  SEQ_W-1:0] place_lead;
+  logic [PLACE_W-1:0] pend_lead;
+
+  assign place_step = input_place - last_place_q;
+  assign place_lead = input_place - ends_seen_q;
+  assign pend_lead  = pend_place - ended;
+
+  always_comb begin
+    ends_next = ends_seen_q;
+    for (int i = 0; i < EVENTS; i++) begin
+      end_number_ok[i] = !end_event[i].valid || end_event[i].seq == ends_next;
+      if (end_event[i].valid) begin
+        ends_next = ends_next + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      ends_seen_q  <= '0;
+      last_place_q <= '0;
+    end else begin
+      ends_seen_q <= ends_next;
+      if (input_valid) begin
+        last_place_q <= input_place;
+      end
+    end
+  end
+
+  end_numbers_counted :
+  assert property (@(posedge clk) disable iff (rst) &end_number_ok)
+  else $error("frame end out of number order");
+
+  input_place_order :
+  assert property (@(posedge clk) disable iff (rst) input_valid |-> !place_step[SEQ_W-1])
+  else $error("input cause at place %0d after one at place %0d", input_place, last_place_q);
+
+  input_place_ahead :
+  assert property (@(posedge clk) disable iff (rst)
+    input_valid |-> place_lead <= SEQ_W'(PLACE_BOUND))
+  else $error("input cause at place %0d named after frame %0d ended", input_place, ends_seen_q - 1);
+
+  input_cause_kind :
+  assert property (@(posedge clk) disable iff (rst)
+    input_valid |-> input_cause inside {CAUSE_CONTRACT, CAUSE_OVERFLOW})
+  else $error("input cause %0d is neither CONTRACT nor OVERFLOW", input_cause);
+
+  // STICKY ORDER
+  // A pending cause is checked against the frames ended through the beat now in the last stage,
+  // and is taken in the cycle the count reaches its place.
+  pending_within_bound :
+  assert property (@(posedge clk) disable iff (rst)
+    pend_valid |-> pend_lead <= PLACE_W'(PLACE_BOUND))
+  else $error("pending input cause at place %0d with %0d frames ended", pend_place, ended);
+
+  pending_taken_when_reached :
+  assert property (@(posedge clk) disable iff (rst)
+    pend_valid && pend_lead == '0 && !sticky_clear |-> edit_first || take_input)
+  else $error("input cause at place %0d kept pending after its frames ended", pend_place);
+
+  pending_only_while_clear :
+  assert property (@(posedge clk) disable iff (rst) pend_valid |-> !sticky_valid)
+  else $error("input cause pending while STICKY is set");
+
+  c_edit_before_pending :
+  cover property (@(posedge clk) disable iff (rst) pend_valid && edit_first && !sticky_clear);
+
+  c_pending_taken :
+  cover property (@(posedge clk) disable iff (rst) pend_valid && take_input && !sticky_clear);
 
   sticky_names_a_cause :
   assert property (@(posedge clk) disable iff (rst) sticky_valid |-> sticky_cause != CAUSE_NONE)

@@ -19,9 +19,12 @@ module cal_ingress_chk
     input logic      [SEQ_W-1:0] seq_next,
 
     // EVENTS
-    input logic [2:0] refused_contract,
-    input logic [2:0] refused_overflow,
-    input logic [1:0] contract_events,
+    input logic       [      2:0] refused_contract,
+    input logic       [      2:0] refused_overflow,
+    input logic       [      1:0] contract_events,
+    input logic                   input_valid,
+    input cal_cause_e             input_cause,
+    input logic       [SEQ_W-1:0] input_place,
 
     // INTERNAL STATE
     input logic [IN_FLIGHT_W-1:0] in_flight,
@@ -179,6 +182,38 @@ module cal_ingress_chk
   assert property (@(posedge clk) disable iff (rst)
                    (!key_release[0] || keys_q[0] != '0) && (!key_release[1] || keys_q[1] != '0));
 
+  // INPUT CAUSES
+  // The earliest input cause of a beat is placed before the next frame admitted after it, so its
+  // number lies between the frames written before the beat and those written with it.
+  logic [SEQ_W-1:0] last_place_q;
+  logic [SEQ_W-1:0] place_step;
+  logic [SEQ_W-1:0] place_into_beat;
+
+  assign place_step      = input_place - last_place_q;
+  assign place_into_beat = input_place - SEQ_W'(admitted_q);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      last_place_q <= '0;
+    end else if (input_valid) begin
+      last_place_q <= input_place;
+    end
+  end
+
+  a_input_with_event :
+  assert property (@(posedge clk) disable iff (rst)
+                   input_valid == (refused_contract != '0 || refused_overflow != '0 ||
+                                   contract_events != '0));
+  a_input_cause :
+  assert property (@(posedge clk) disable iff (rst)
+                   input_valid |-> input_cause == CAUSE_CONTRACT ||
+                   (input_cause == CAUSE_OVERFLOW && refused_overflow != '0));
+  a_input_place_in_beat :
+  assert property (@(posedge clk) disable iff (rst)
+                   input_valid |-> place_into_beat <= SEQ_W'(starts_written));
+  a_input_place_order :
+  assert property (@(posedge clk) disable iff (rst) input_valid |-> !place_step[SEQ_W-1]);
+
   // EVENTS AND TRACKING
   a_event_counts :
   assert property (@(posedge clk) disable iff (rst)
@@ -189,6 +224,8 @@ module cal_ingress_chk
   // COVER
   c_three_resolved :
   cover property (@(posedge clk) disable iff (rst) queue_count == 2'd1);
+  c_input_after_admission :
+  cover property (@(posedge clk) disable iff (rst) input_valid && place_into_beat != '0);
   c_two_desc :
   cover property (@(posedge clk) disable iff (rst) desc_valid == 2'b11);
   c_overflow_marker :

@@ -18,6 +18,11 @@ module cal_exception
   localparam int unsigned OUTCOME_IDX_W = $clog2(OUTCOME_DEPTH);
   localparam int unsigned OUTCOME_PTR_W = OUTCOME_IDX_W + 1;
 
+  // Places and frame numbers are compared by the sign of their difference on the low bits alone. A
+  // pending place is ahead of the frames ended by at most the frames in flight and those in the
+  // editor and the event pipeline, far below half the range of these bits.
+  localparam int unsigned PLACE_W = 11;
+
   // Frame end event without the sequence number, which nothing here uses
   typedef struct packed {
     logic        valid;
@@ -27,11 +32,16 @@ module cal_exception
     logic        mac_error;
   } frame_end_t;
 
+  typedef logic [PLACE_W-1:0] place_t;
+
   typedef struct packed {
     frame_end_t [EVENTS-1:0] ev;
     logic [2:0]              refused_contract;
     logic [2:0]              refused_overflow;
     logic [1:0]              contract_events;
+    logic                    input_valid;
+    cal_cause_e              input_cause;
+    place_t                  input_place;
   } event_beat_t;
 
   typedef struct packed {logic overflow;} outcome_t;
@@ -44,6 +54,10 @@ module cal_exception
   logic         [        SEGS-1:0]            end_overflow;
 
   // EVENT PIPELINE
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the low bits of a place are compared
+  logic         [       SEQ_W-1:0]            input_place;
+  // verilator lint_on UNUSEDSIGNAL
   event_beat_t                                event_in;
   event_beat_t                                event_q         [       STAGES];
   event_beat_t                                event_now;
@@ -64,19 +78,34 @@ module cal_exception
   logic         [NUM_COUNTERS-1:0]            event_hit       [       EVENTS];
   logic         [NUM_COUNTERS-1:0][INC_W-1:0] increment;
   logic         [NUM_COUNTERS-1:0][INC_W-1:0] increment_q;
-  logic                                       first_valid;
-  cal_cause_e                                 first_cause;
-  logic                                       first_valid_q;
-  cal_cause_e                                 first_cause_q;
 
-  // COUNTERS AND STICKY
+  // FIRST CAUSE OF THE CYCLE
+  place_t                                     ended_q;
+  place_t       [        EVENTS:0]            ended_plus;
+  logic         [             1:0]            ends_now;
+  logic                                       edit_valid;
+  cal_cause_e                                 edit_cause;
+  place_t                                     edit_seq;
+
+  // COUNTERS
   // verilator lint_off UNUSEDSIGNAL
   // Read only by the bound checker
   logic         [NUM_COUNTERS-1:0][CNT_W-1:0] counter;
   // verilator lint_on UNUSEDSIGNAL
+  logic         [       CNT_W-1:0]            cnt_value_q;
+
+  // STICKY FIRST CAUSE
+  logic                                       edit_valid_q;
+  cal_cause_e                                 edit_cause_q;
+  place_t                                     edit_seq_q;
+  logic                                       input_valid_q;
+  cal_cause_e                                 input_cause_q;
+  place_t                                     input_place_q;
+  logic                                       pend_valid_q;
+  cal_cause_e                                 pend_cause_q;
+  place_t                                     pend_place_q;
   logic                                       sticky_valid_q;
   cal_cause_e                                 sticky_cause_q;
-  logic         [       CNT_W-1:0]            cnt_value_q;
 
   // PUNT QUEUE
   // The queue registers the lanes after decoding them
@@ -113,7 +142,12 @@ module cal_exception
     event_in.refused_contract = events.refused_contract;
     event_in.refused_overflow = events.refused_overflow;
     event_in.contract_events  = events.contract_events;
+    event_in.input_valid      = events.input_valid;
+    event_in.input_cause      = events.input_cause;
+    event_in.input_place      = input_place[PLACE_W-1:0];
   end
+
+  assign input_place = events.input_place;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -229,26 +263,46 @@ module cal_exception
   end
 
   // FIRST CAUSE OF THE CYCLE
+  // Every admitted frame ends at the editor once and in number order, so a count of the ends gives
+  // the number of each.
   always_comb begin
-    first_valid = 1'b0;
-    first_cause = CAUSE_NONE;
+    for (int k = 0; k <= EVENTS; k++) begin
+      ended_plus[k] = ended_q + PLACE_W'(k);
+    end
+  end
+
+  always_comb begin
+    ends_now   = '0;
+    edit_valid = 1'b0;
+    edit_cause = CAUSE_NONE;
+    edit_seq   = ended_q;
     for (int i = 0; i < EVENTS; i++) begin
-      if (!first_valid && event_cause[i] != CAUSE_NONE) begin
-        first_valid = 1'b1;
-        first_cause = event_cause[i];
+      if (!edit_valid && event_cause[i] != CAUSE_NONE) begin
+        edit_valid = 1'b1;
+        edit_cause = event_cause[i];
+        edit_seq   = ended_plus[ends_now];
       end
+      ends_now = ends_now + 2'(event_now.ev[i].valid);
     end
-    if (!first_valid && event_now.refused_contract != '0) begin
-      first_valid = 1'b1;
-      first_cause = CAUSE_CONTRACT;
-    end
-    if (!first_valid && event_now.refused_overflow != '0) begin
-      first_valid = 1'b1;
-      first_cause = CAUSE_OVERFLOW;
-    end
-    if (!first_valid && event_now.contract_events != '0) begin
-      first_valid = 1'b1;
-      first_cause = CAUSE_CONTRACT;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      ended_q       <= '0;
+      edit_valid_q  <= 1'b0;
+      edit_cause_q  <= CAUSE_NONE;
+      edit_seq_q    <= '0;
+      input_valid_q <= 1'b0;
+      input_cause_q <= CAUSE_NONE;
+      input_place_q <= '0;
+    end else begin
+      ended_q       <= ended_plus[ends_now];
+      edit_valid_q  <= edit_valid;
+      edit_cause_q  <= edit_cause;
+      edit_seq_q    <= edit_seq;
+      input_valid_q <= event_now.input_valid;
+      input_cause_q <= event_now.input_cause;
+      input_place_q <= event_now.input_place;
     end
   end
 
@@ -277,27 +331,63 @@ module cal_exception
   assign stat.cnt_value = cnt_value_q;
 
   // STICKY FIRST CAUSE
+  // Input causes arrive in place order, so only the earliest since the clear is kept. It waits
+  // until every frame placed before it has ended, because any of those may still name a cause.
+  // Here ended_q counts the frames ended up to and including the beat in this stage.
+  place_t     [1:0] edit_gap;  // editor frame number minus the pending and the new place
+  place_t     [1:0] ended_gap;  // frames ended minus the pending and the new place
+  logic             pend_live;
+  logic             edit_first;
+  logic             cand_valid;
+  cal_cause_e       cand_cause;
+  place_t           cand_place;
+  logic             cand_reached;
+  logic             edit_before;
+  logic             take_input;
+  logic             armed;
+  logic             sticky_take;
+
+  assign edit_gap[0] = edit_seq_q - pend_place_q;
+  assign edit_gap[1] = edit_seq_q - input_place_q;
+  assign ended_gap[0] = ended_q - pend_place_q;
+  assign ended_gap[1] = ended_q - input_place_q;
+
+  // A clear drops the pending cause, which was named before it
+  assign pend_live = pend_valid_q && !stat.sticky_clear;
+  assign cand_valid = pend_live || input_valid_q;
+  assign cand_cause = pend_live ? pend_cause_q : input_cause_q;
+  assign cand_place = pend_live ? pend_place_q : input_place_q;
+  assign cand_reached = pend_live ? !ended_gap[0][PLACE_W-1] : !ended_gap[1][PLACE_W-1];
+  assign edit_before = pend_live ? edit_gap[0][PLACE_W-1] : edit_gap[1][PLACE_W-1];
+  assign edit_first = edit_valid_q && (!cand_valid || edit_before);
+  assign take_input = cand_valid && cand_reached && !edit_first;
+
   // A clear and a new cause in the same cycle leave the new cause held, so none is missed.
+  assign armed = stat.sticky_clear || !sticky_valid_q;
+  assign sticky_take = armed && (edit_first || take_input);
+
   always_ff @(posedge clk) begin
     if (rst) begin
       sticky_valid_q <= 1'b0;
       sticky_cause_q <= CAUSE_NONE;
-    end else if (stat.sticky_clear) begin
-      sticky_valid_q <= first_valid_q;
-      sticky_cause_q <= first_cause_q;
-    end else if (!sticky_valid_q && first_valid_q) begin
+    end else if (sticky_take) begin
       sticky_valid_q <= 1'b1;
-      sticky_cause_q <= first_cause_q;
+      sticky_cause_q <= edit_first ? edit_cause_q : cand_cause;
+    end else if (stat.sticky_clear) begin
+      sticky_valid_q <= 1'b0;
+      sticky_cause_q <= CAUSE_NONE;
     end
   end
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      first_valid_q <= 1'b0;
-      first_cause_q <= CAUSE_NONE;
-    end else begin
-      first_valid_q <= first_valid;
-      first_cause_q <= first_cause;
+      pend_valid_q <= 1'b0;
+      pend_cause_q <= CAUSE_NONE;
+      pend_place_q <= '0;
+    end else if (armed) begin
+      pend_valid_q <= cand_valid && !edit_first && !cand_reached;
+      pend_cause_q <= cand_cause;
+      pend_place_q <= cand_place;
     end
   end
 

@@ -41,7 +41,10 @@ module cal_ingress
       .capture_idx     (capture_idx),
       .refused_contract(events.refused_contract),
       .refused_overflow(events.refused_overflow),
-      .contract_events (events.contract_events)
+      .contract_events (events.contract_events),
+      .input_valid     (events.input_valid),
+      .input_cause     (events.input_cause),
+      .input_place     (events.input_place)
   );
 
   assign dbuf_wr.valid = wr_valid;

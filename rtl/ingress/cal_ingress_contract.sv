@@ -26,9 +26,12 @@ module cal_ingress_contract
     output logic         [SEG_IDX_W-1:0] capture_idx,
 
     // EVENTS
-    output logic [REFUSED_W-1:0] refused_contract,
-    output logic [REFUSED_W-1:0] refused_overflow,
-    output logic [ EVENTS_W-1:0] contract_events
+    output logic       [REFUSED_W-1:0] refused_contract,
+    output logic       [REFUSED_W-1:0] refused_overflow,
+    output logic       [ EVENTS_W-1:0] contract_events,
+    output logic                       input_valid,
+    output cal_cause_e                 input_cause,
+    output logic       [    SEQ_W-1:0] input_place
 );
 
   // INPUT REGISTER
@@ -109,6 +112,10 @@ module cal_ingress_contract
   logic         [  REFUSED_W-1:0] overflow_d;
   logic         [   EVENTS_W-1:0] events_d;
 
+  // Refusal or discard run placed at each segment, and the frames admitted ahead of it in the beat
+  cal_cause_e   [       SEGS-1:0] seg_cause;
+  logic         [    ADMIT_W-1:0] seg_admitted[SEGS];
+
   always_comb begin
     mode       = cut ? TRACK_DROP : mode_q;
     pend       = pend_q;
@@ -129,6 +136,8 @@ module cal_ingress_contract
     end
 
     for (int s = 0; s < SEGS; s++) begin
+      seg_cause[s]    = CAUSE_NONE;
+      seg_admitted[s] = admitted;
       if (valid_q[s] && start_q[s]) begin
         // start closes any open frame
         if (mode == TRACK_OPEN) begin
@@ -141,8 +150,9 @@ module cal_ingress_contract
         starts = starts + 1'b1;
 
         if (starts > START_CNT_W'(MAX_STARTS) || eop_q[s] || bad_q[s]) begin
-          contract_d = contract_d + 1'b1;
-          mode       = eop_q[s] ? TRACK_IDLE : TRACK_DROP;
+          contract_d   = contract_d + 1'b1;
+          seg_cause[s] = CAUSE_CONTRACT;
+          mode         = eop_q[s] ? TRACK_IDLE : TRACK_DROP;
         end else if ((admitted == '0) ? admit_first_ok : admit_second_ok) begin
           keep[s]               = 1'b1;
           admitted              = admitted + 1'b1;
@@ -151,8 +161,9 @@ module cal_ingress_contract
           job_d[pend_job].first = SEG_IDX_W'(s);
           mode                  = TRACK_OPEN;
         end else begin
-          overflow_d = overflow_d + 1'b1;
-          mode       = TRACK_DROP;
+          overflow_d   = overflow_d + 1'b1;
+          seg_cause[s] = CAUSE_OVERFLOW;
+          mode         = TRACK_DROP;
         end
 
       end else if (valid_q[s]) begin
@@ -163,9 +174,10 @@ module cal_ingress_contract
               if (pend) begin
                 job_d[pend_job].valid = 1'b1;
               end
-              pend     = 1'b0;
-              events_d = events_d + 1'b1;
-              mode     = TRACK_HUNT;
+              pend         = 1'b0;
+              events_d     = events_d + 1'b1;
+              seg_cause[s] = CAUSE_CONTRACT;
+              mode         = TRACK_HUNT;
             end else begin
               keep[s] = 1'b1;
               if (pend) begin
@@ -181,15 +193,17 @@ module cal_ingress_contract
           end
           TRACK_DROP: begin
             if (bad_q[s]) begin
-              events_d = events_d + 1'b1;
-              mode     = TRACK_HUNT;
+              events_d     = events_d + 1'b1;
+              seg_cause[s] = CAUSE_CONTRACT;
+              mode         = TRACK_HUNT;
             end else if (eop_q[s]) begin
               mode = TRACK_IDLE;
             end
           end
           TRACK_IDLE: begin
-            events_d = events_d + 1'b1;
-            mode     = TRACK_HUNT;
+            events_d     = events_d + 1'b1;
+            seg_cause[s] = CAUSE_CONTRACT;
+            mode         = TRACK_HUNT;
           end
           TRACK_HUNT: begin
           end
@@ -199,6 +213,35 @@ module cal_ingress_contract
   end
 
   assign admit_count = admitted;
+
+  // INPUT PLACES
+  // A refusal or discard run is placed before the next frame admitted after it, so it carries that
+  // frame's number. Counting from place_q, the number of the first frame admitted in this beat, the
+  // sums are formed from the register alone and picked late by the walk.
+  logic       [SEQ_W-1:0] place_q;
+  logic       [SEQ_W-1:0] place_plus    [2**ADMIT_W];
+  logic                   input_valid_d;
+  cal_cause_e             input_cause_d;
+  logic       [SEQ_W-1:0] input_place_d;
+
+  always_comb begin
+    for (int k = 0; k < 2 ** ADMIT_W; k++) begin
+      place_plus[k] = place_q + SEQ_W'(k);
+    end
+  end
+
+  always_comb begin
+    input_valid_d = 1'b0;
+    input_cause_d = CAUSE_NONE;
+    input_place_d = place_q;
+    for (int s = 0; s < SEGS; s++) begin
+      if (!input_valid_d && seg_cause[s] != CAUSE_NONE) begin
+        input_valid_d = 1'b1;
+        input_cause_d = seg_cause[s];
+        input_place_d = place_plus[seg_admitted[s]];
+      end
+    end
+  end
 
   // Bytes of a second segment inside the frame, capped at what the parser reads
   function automatic logic [TAIL_W-1:0] tail_bytes(input logic eop,
@@ -211,11 +254,13 @@ module cal_ingress_contract
   // STATE UPDATE
   always_ff @(posedge clk) begin
     if (rst) begin
-      mode_q <= TRACK_IDLE;
-      pend_q <= 1'b0;
+      mode_q  <= TRACK_IDLE;
+      pend_q  <= 1'b0;
+      place_q <= '0;
     end else begin
-      mode_q <= mode;
-      pend_q <= (mode == TRACK_OPEN) && pend;
+      mode_q  <= mode;
+      pend_q  <= (mode == TRACK_OPEN) && pend;
+      place_q <= place_plus[admitted];
     end
   end
 
@@ -275,6 +320,9 @@ module cal_ingress_contract
       refused_contract <= '0;
       refused_overflow <= '0;
       contract_events  <= '0;
+      input_valid      <= 1'b0;
+      input_cause      <= CAUSE_NONE;
+      input_place      <= '0;
     end else begin
       job              <= job_d;
       capture_valid    <= (mode == TRACK_OPEN) && pend && (pend_job != JOB_P);
@@ -282,6 +330,9 @@ module cal_ingress_contract
       refused_contract <= contract_d;
       refused_overflow <= overflow_d;
       contract_events  <= events_d;
+      input_valid      <= input_valid_d;
+      input_cause      <= input_cause_d;
+      input_place      <= input_place_d;
     end
   end
 
