@@ -3,26 +3,30 @@ bind cal_fifo cal_fifo_chk #(
     .DEPTH(DEPTH),
     .FLOPS(1'b1)
 ) u_fifo_chk (
-    .clk  (clk),
-    .rst  (rst),
-    .push (push),
-    .full (full),
-    .pop  (pop),
-    .empty(empty),
-    .level(level)
+    .clk   (clk),
+    .rst   (rst),
+    .push  (push),
+    .full  (full),
+    .pop   (pop),
+    .empty (empty),
+    .level (level),
+    .wr_ptr(wr_ptr),
+    .rd_ptr(rd_ptr)
 );
 
 bind cal_fifo_ram cal_fifo_chk #(
     .DEPTH(DEPTH),
     .FLOPS(1'b0)
 ) u_fifo_chk (
-    .clk  (clk),
-    .rst  (rst),
-    .push (push),
-    .full (full),
-    .pop  (pop),
-    .empty(empty),
-    .level(level)
+    .clk   (clk),
+    .rst   (rst),
+    .push  (push),
+    .full  (full),
+    .pop   (pop),
+    .empty (empty),
+    .level (level),
+    .wr_ptr(wr_ptr),
+    .rd_ptr(rd_ptr)
 );
 
 bind cal_fifo_ram cal_fifo_ram_chk #(

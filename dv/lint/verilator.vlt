@@ -14,3 +14,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/cal_axil_if.sv" -match "*'awaddr'[1:0
 
 // The field keeps the name the specification gives; only the C++ model renames it
 lint_off -rule SYMRSVDWORD -file "*rtl/pkg/cal_pkg.sv" -match "*'abort'*"
+
+// The flop FIFO's positions serve the command FIFO's poison flags; the lookup FIFOs leave them open
+lint_off -rule PINCONNECTEMPTY -file "*rtl/lookup/*" -match "*'wr_ptr'"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/lookup/*" -match "*'rd_ptr'"

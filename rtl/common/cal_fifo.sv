@@ -1,7 +1,8 @@
 // Show-ahead FIFO in flops.
 module cal_fifo #(
-    parameter int unsigned DEPTH = 4,
-    parameter int unsigned WIDTH = 8
+    parameter  int unsigned DEPTH = 4,
+    parameter  int unsigned WIDTH = 8,
+    localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic                       clk,
     input  logic                       rst,
@@ -11,16 +12,15 @@ module cal_fifo #(
     input  logic                       pop,
     output logic [          WIDTH-1:0] pop_data,
     output logic                       empty,
-    output logic [$clog2(DEPTH+1)-1:0] level
+    output logic [$clog2(DEPTH+1)-1:0] level,
+    output logic [          PTR_W-1:0] wr_ptr,     // place the next push takes
+    output logic [          PTR_W-1:0] rd_ptr      // place of the head entry
 );
 
-  localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int unsigned LEVEL_W = $clog2(DEPTH + 1);
   localparam logic [PTR_W-1:0] LAST = PTR_W'(DEPTH - 1);
 
   logic [WIDTH-1:0] store[DEPTH];
-  logic [PTR_W-1:0] wr_ptr;
-  logic [PTR_W-1:0] rd_ptr;
   logic [LEVEL_W-1:0] count;
   logic do_push;
   logic do_pop;

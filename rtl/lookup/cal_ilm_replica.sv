@@ -50,7 +50,9 @@ module cal_ilm_replica
       .pop      (write_now),
       .pop_data (queue_head),
       .empty    (queue_empty),
-      .level    (queue_level)
+      .level    (queue_level),
+      .wr_ptr   (),
+      .rd_ptr   ()
   );
 
   assign wr.ready = !queue_full;

@@ -132,7 +132,9 @@ module cal_lookup_pipe
       .pop      (key_pop),
       .pop_data (key_head),
       .empty    (key_empty),
-      .level    (key_level)
+      .level    (key_level),
+      .wr_ptr   (),
+      .rd_ptr   ()
   );
 
   assign lookup.req_valid = !key_empty;
@@ -179,7 +181,9 @@ module cal_lookup_pipe
       .pop      (lookup.rsp_valid),
       .pop_data (meta_head),
       .empty    (meta_empty),
-      .level    (meta_level)
+      .level    (meta_level),
+      .wr_ptr   (),
+      .rd_ptr   ()
   );
 
   // RESULT FORMATION

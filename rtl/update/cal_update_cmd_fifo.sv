@@ -19,51 +19,47 @@ module cal_update_cmd_fifo
 );
 
   localparam int unsigned PTR_W = $clog2(DEPTH);
+  localparam int unsigned LEVEL_W = $clog2(DEPTH + 1);
   localparam logic [PTR_W-1:0] LAST = PTR_W'(DEPTH - 1);
-  localparam logic [CMD_LEVEL_W-1:0] FULL_LEVEL = CMD_LEVEL_W'(DEPTH);
 
-  cal_cmd_t store[DEPTH];
-  logic [DEPTH-1:0] poison;  // poison the transaction open after this command
-  logic [PTR_W-1:0] write_ptr;
-  logic [PTR_W-1:0] read_ptr;
-  logic [PTR_W-1:0] tail_ptr;
-  logic [CMD_LEVEL_W-1:0] count;
-  logic do_push;
-  logic do_pop;
-  logic tail_left;
+  logic [  DEPTH-1:0] poison;  // poison the transaction open after this command
+  logic [  PTR_W-1:0] write_ptr;
+  logic [  PTR_W-1:0] read_ptr;
+  logic [  PTR_W-1:0] tail_ptr;
+  logic [LEVEL_W-1:0] count;
+  logic               empty;
+  logic               do_push;
+  logic               do_pop;
+  logic               tail_left;
 
-  assign full = (count == FULL_LEVEL);
-  assign level = count;
-  assign head_valid = (count != '0);
+  // COMMANDS
+  cal_fifo #(
+      .DEPTH(DEPTH),
+      .WIDTH($bits(cal_cmd_t))
+  ) u_fifo (
+      .clk      (clk),
+      .rst      (rst),
+      .push     (push),
+      .push_data(push_cmd),
+      .full     (full),
+      .pop      (pop),
+      .pop_data (head_cmd),
+      .empty    (empty),
+      .level    (count),
+      .wr_ptr   (write_ptr),
+      .rd_ptr   (read_ptr)
+  );
+
+  assign level = CMD_LEVEL_W'(count);
+  assign head_valid = !empty;
   assign do_push = push && !full;
   assign do_pop = pop && head_valid;
   assign tail_ptr = (write_ptr == '0) ? LAST : write_ptr - 1'b1;
 
   // A refused push marks the newest command. When that command leaves in this
   // very cycle, or none is queued, the open transaction is poisoned directly.
-  assign tail_left = (count == '0) || (count == CMD_LEVEL_W'(1) && do_pop);
+  assign tail_left = (count == '0) || (count == LEVEL_W'(1) && do_pop);
   assign poison_open = refused && tail_left;
-
-  // POINTERS
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      write_ptr <= '0;
-      read_ptr  <= '0;
-      count     <= '0;
-    end else begin
-      if (do_push) begin
-        write_ptr <= (write_ptr == LAST) ? '0 : write_ptr + 1'b1;
-      end
-      if (do_pop) begin
-        read_ptr <= (read_ptr == LAST) ? '0 : read_ptr + 1'b1;
-      end
-      if (do_push && !do_pop) begin
-        count <= count + 1'b1;
-      end else if (do_pop && !do_push) begin
-        count <= count - 1'b1;
-      end
-    end
-  end
 
   // POISON FLAGS
   always_ff @(posedge clk) begin
@@ -79,14 +75,6 @@ module cal_update_cmd_fifo
     end
   end
 
-  // STORAGE
-  always_ff @(posedge clk) begin
-    if (do_push) begin
-      store[write_ptr] <= push_cmd;
-    end
-  end
-
-  assign head_cmd = store[read_ptr];
   assign head_poison = poison[read_ptr];
 
 endmodule

@@ -5,6 +5,7 @@ rtl/if/cal_cmd_if.sv
 -f rtl/common/common.f
 -f rtl/update/update.f
 -f dv/models/models.f
+-f dv/checkers/common.f
 -f dv/checkers/update.f
 dv/unit/update/cal_update_tb_pkg.sv
 dv/unit/update/cal_update_tb.sv
