@@ -3,7 +3,8 @@ bind cal_exception cal_exception_chk #(
     .EVENTS       (EVENTS),
     .OUTCOME_PTR_W(OUTCOME_PTR_W),
     .OUTCOME_DEPTH(OUTCOME_DEPTH),
-    .PLACE_W      (PLACE_W)
+    .PLACE_W      (PLACE_W),
+    .STAGES       (STAGES)
 ) u_exception_chk (
     .clk(clk),
     .rst(rst),

@@ -5,7 +5,8 @@ module cal_exception_chk
     parameter int unsigned EVENTS = 3,
     parameter int unsigned OUTCOME_PTR_W = 4,
     parameter int unsigned OUTCOME_DEPTH = 8,
-    parameter int unsigned PLACE_W = 11
+    parameter int unsigned PLACE_W = 11,
+    parameter int unsigned STAGES = 4
 ) (
     input logic clk,
     input logic rst,
@@ -210,6 +211,7 @@ module cal_exception_chk
   logic [  SEQ_W-1:0] place_step;
   logic [  SEQ_W-1:0] place_lead;
   logic [PLACE_W-1:0] pend_lead;
+  logic [PLACE_W-1:0] ends_history  [STAGES];
 
   assign place_step = input_place - last_place_q;
   assign place_lead = input_place - ends_seen_q;
@@ -229,13 +231,23 @@ module cal_exception_chk
     if (rst) begin
       ends_seen_q  <= '0;
       last_place_q <= '0;
+      ends_history <= '{default: '0};
     end else begin
-      ends_seen_q <= ends_next;
+      ends_seen_q     <= ends_next;
+      ends_history[0] <= ends_seen_q[PLACE_W-1:0];
+      for (int k = 1; k < STAGES; k++) begin
+        ends_history[k] <= ends_history[k-1];
+      end
       if (input_valid) begin
         last_place_q <= input_place;
       end
     end
   end
+
+  // The unit's count includes an end once it has left the event pipeline and the stage after it
+  ended_count :
+  assert property (@(posedge clk) disable iff (rst) ended == ends_history[STAGES-1])
+  else $error("unit counts %0d frames ended, expected %0d", ended, ends_history[STAGES-1]);
 
   end_numbers_counted :
   assert property (@(posedge clk) disable iff (rst) &end_number_ok)
