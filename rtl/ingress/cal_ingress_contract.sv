@@ -216,32 +216,29 @@ module cal_ingress_contract
 
   // INPUT PLACES
   // A refusal or discard run is placed before the next frame admitted after it, so it carries that
-  // frame's number. Counting from place_q, the number of the first frame admitted in this beat, the
-  // sums are formed from the register alone and picked late by the walk.
-  logic       [SEQ_W-1:0] place_q;
-  logic       [SEQ_W-1:0] place_plus    [2**ADMIT_W];
-  logic                   input_valid_d;
-  cal_cause_e             input_cause_d;
-  logic       [SEQ_W-1:0] input_place_d;
-
-  always_comb begin
-    for (int k = 0; k < 2 ** ADMIT_W; k++) begin
-      place_plus[k] = place_q + SEQ_W'(k);
-    end
-  end
+  // frame's number: the frames admitted before its beat plus those ahead of it in the beat. The
+  // walk gives only the small counts, and the sums are formed after the register.
+  logic       [  SEQ_W-1:0] place_q;  // frames admitted before the beat of the events out
+  logic       [ADMIT_W-1:0] admitted_q;
+  logic                     input_valid_d;
+  cal_cause_e               input_cause_d;
+  logic       [ADMIT_W-1:0] input_ahead_d;
+  logic       [ADMIT_W-1:0] input_ahead_q;
 
   always_comb begin
     input_valid_d = 1'b0;
     input_cause_d = CAUSE_NONE;
-    input_place_d = place_q;
+    input_ahead_d = '0;
     for (int s = 0; s < SEGS; s++) begin
       if (!input_valid_d && seg_cause[s] != CAUSE_NONE) begin
         input_valid_d = 1'b1;
         input_cause_d = seg_cause[s];
-        input_place_d = place_plus[seg_admitted[s]];
+        input_ahead_d = seg_admitted[s];
       end
     end
   end
+
+  assign input_place = place_q + SEQ_W'(input_ahead_q);
 
   // Bytes of a second segment inside the frame, capped at what the parser reads
   function automatic logic [TAIL_W-1:0] tail_bytes(input logic eop,
@@ -254,13 +251,15 @@ module cal_ingress_contract
   // STATE UPDATE
   always_ff @(posedge clk) begin
     if (rst) begin
-      mode_q  <= TRACK_IDLE;
-      pend_q  <= 1'b0;
-      place_q <= '0;
+      mode_q     <= TRACK_IDLE;
+      pend_q     <= 1'b0;
+      admitted_q <= '0;
+      place_q    <= '0;
     end else begin
-      mode_q  <= mode;
-      pend_q  <= (mode == TRACK_OPEN) && pend;
-      place_q <= place_plus[admitted];
+      mode_q     <= mode;
+      pend_q     <= (mode == TRACK_OPEN) && pend;
+      admitted_q <= admitted;
+      place_q    <= place_q + SEQ_W'(admitted_q);
     end
   end
 
@@ -322,7 +321,7 @@ module cal_ingress_contract
       contract_events  <= '0;
       input_valid      <= 1'b0;
       input_cause      <= CAUSE_NONE;
-      input_place      <= '0;
+      input_ahead_q    <= '0;
     end else begin
       job              <= job_d;
       capture_valid    <= (mode == TRACK_OPEN) && pend && (pend_job != JOB_P);
@@ -332,7 +331,7 @@ module cal_ingress_contract
       contract_events  <= events_d;
       input_valid      <= input_valid_d;
       input_cause      <= input_cause_d;
-      input_place      <= input_place_d;
+      input_ahead_q    <= input_ahead_d;
     end
   end
 
