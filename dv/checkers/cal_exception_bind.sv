@@ -21,6 +21,7 @@ bind cal_exception cal_exception_chk #(
       event_now.ev[0].action == cal_pkg::ACT_FORWARD && event_now.ev[0].abort_kind == cal_pkg::ABORT_NONE
     }),
     .event_upstream(event_upstream),
+    .event_named(event_named),
     .event_hit(event_hit),
     .outcome_missing(outcome_missing),
     .outcome_level(outcome_level),

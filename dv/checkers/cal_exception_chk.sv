@@ -25,6 +25,7 @@ module cal_exception_chk
     input logic [       EVENTS-1:0]       event_valid,
     input logic [       EVENTS-1:0]       event_forward,
     input logic [       EVENTS-1:0]       event_upstream,
+    input logic [       EVENTS-1:0]       event_named,
     input logic [ NUM_COUNTERS-1:0]       event_hit      [EVENTS],
     input logic                           outcome_missing,
     input logic [OUTCOME_PTR_W-1:0]       outcome_level,
@@ -171,6 +172,11 @@ module cal_exception_chk
     assert property (@(posedge clk) disable iff (rst)
       event_valid[i] && event_hit[i][CNT_FORWARDED] |-> event_forward[i])
     else $error("a discarded frame in slot %0d was counted as forwarded", i);
+
+    named_when_counted_as_cause :
+    assert property (@(posedge clk) disable iff (rst)
+      event_valid[i] |-> event_named[i] == !event_hit[i][CNT_FORWARDED])
+    else $error("event %0d named for STICKY disagrees with its counter", i);
 
     upstream_only_forwarded :
     assert property (@(posedge clk) disable iff (rst)

@@ -83,6 +83,7 @@ module cal_exception
   place_t                                     ended_q;
   place_t       [        EVENTS:0]            ended_plus;
   logic         [             1:0]            ends_now;
+  logic         [      EVENTS-1:0]            event_named;
   logic                                       edit_valid;
   cal_cause_e                                 edit_cause;
   place_t                                     edit_seq;
@@ -264,10 +265,18 @@ module cal_exception
 
   // FIRST CAUSE OF THE CYCLE
   // Every admitted frame ends at the editor once and in number order, so a count of the ends gives
-  // the number of each.
+  // the number of each. Only a frame forwarded whole names no cause, which is known from the event
+  // alone, so the number is picked without waiting for the punt outcome.
   always_comb begin
     for (int k = 0; k <= EVENTS; k++) begin
       ended_plus[k] = ended_q + PLACE_W'(k);
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < EVENTS; i++) begin
+      event_named[i] = event_now.ev[i].valid &&
+          (event_now.ev[i].abort_kind != ABORT_NONE || event_now.ev[i].action != ACT_FORWARD);
     end
   end
 
@@ -277,7 +286,7 @@ module cal_exception
     edit_cause = CAUSE_NONE;
     edit_seq   = ended_q;
     for (int i = 0; i < EVENTS; i++) begin
-      if (!edit_valid && event_cause[i] != CAUSE_NONE) begin
+      if (!edit_valid && event_named[i]) begin
         edit_valid = 1'b1;
         edit_cause = event_cause[i];
         edit_seq   = ended_plus[ends_now];
