@@ -56,7 +56,7 @@ module cal_exception_chk
 
   initial begin
     place_width :
-    assert (PLACE_BOUND < 2 ** (PLACE_W - 1))
+    assert (PLACE_BOUND + EVENTS < 2 ** (PLACE_W - 1))
     else $error("places of %0d bits cannot order a lead of %0d frames", PLACE_W, PLACE_BOUND);
   end
 
@@ -221,7 +221,7 @@ module cal_exception_chk
 
   assign place_step = input_place - last_place_q;
   assign place_lead = input_place - ends_seen_q;
-  assign pend_lead  = pend_place - ended;
+  assign pend_lead  = pend_place - ended + PLACE_W'(EVENTS - 1);
 
   always_comb begin
     ends_next = ends_seen_q;
@@ -275,15 +275,16 @@ module cal_exception_chk
 
   // STICKY ORDER
   // A pending cause is checked against the frames ended through the beat now in the last stage,
-  // and is taken in the cycle the count reaches its place.
+  // and is taken in the cycle the count reaches its place. That beat may end up to EVENTS frames,
+  // so the count may then pass the place by EVENTS - 1, which pend_lead is offset by.
   pending_within_bound :
   assert property (@(posedge clk) disable iff (rst)
-    pend_valid |-> pend_lead <= PLACE_W'(PLACE_BOUND))
+    pend_valid |-> pend_lead <= PLACE_W'(PLACE_BOUND + EVENTS - 1))
   else $error("pending input cause at place %0d with %0d frames ended", pend_place, ended);
 
   pending_taken_when_reached :
   assert property (@(posedge clk) disable iff (rst)
-    pend_valid && pend_lead == '0 && !sticky_clear |-> edit_first || take_input)
+    pend_valid && pend_lead <= PLACE_W'(EVENTS - 1) && !sticky_clear |-> edit_first || take_input)
   else $error("input cause at place %0d kept pending after its frames ended", pend_place);
 
   pending_only_while_clear :
