@@ -72,7 +72,7 @@ MUTANT_TESTS := common=frame_file_mix ingress=ingress_seed1 lookup=commit_traffi
   update=update_random1 editor=edit_mix exception=exc_attribution regs=exc_registers
 
 .PHONY: check lint elab test ref-test test-one tb model mutants mutants-draw clean versions FORCE
-.PHONY: lint-lists lint-waivers $(LINT_RUNS) $(ELAB_RUNS)
+.PHONY: lint-lists lint-waivers lint-regs $(LINT_RUNS) $(ELAB_RUNS)
 .PHONY: $(addprefix unit-,$(UNIT_TBS)) $(addprefix tb-,top $(UNIT_TBS))
 
 check: lint test elab
@@ -85,7 +85,7 @@ clean:
 
 # LINT
 
-lint: lint-lists lint-waivers $(LINT_RUNS)
+lint: lint-lists lint-waivers lint-regs $(LINT_RUNS)
 	@echo "lint: clean at ILM_ENTRIES $(SIZES)"
 
 # A unit whose file list is missing fails here by name
@@ -107,6 +107,13 @@ lint-waivers:
 	  /^[[:space:]]*$$/ { reason = 0; next } \
 	  { if (!reason) { print FILENAME ":" FNR ": waiver without a reason"; bad = 1 } } \
 	  END { exit bad }' $(VERILATOR_WAIVERS) $(SLANG_WAIVERS)
+
+# The committed register header is the generator's output
+lint-regs:
+	@mkdir -p $(LINT_OUT)
+	@$(PYTHON) sw/gen_regs.py --out $(LINT_OUT)/cal_regs.h
+	@diff -u sw/cal_regs.h $(LINT_OUT)/cal_regs.h \
+	  || { echo "lint: sw/cal_regs.h differs from the output of sw/gen_regs.py"; exit 1; }
 
 $(filter lint-verilator-%,$(LINT_RUNS)): lint-verilator-%:
 	@mkdir -p $(LINT_OUT)

@@ -44,14 +44,17 @@ def evaluate(expr, names):
 
 
 def read_params(text, names):
+    """Names of the parameters that evaluate, and of those that do not."""
     params = []
+    skipped = []
     for name, expr in LOCALPARAM.findall(text):
         try:
             names[name] = evaluate(expr, names)
         except ValueError:
+            skipped.append(name)
             continue
         params.append(name)
-    return params
+    return params, skipped
 
 
 def read_enums(text, names):
@@ -105,8 +108,11 @@ def generate():
     names = {}
     pkg = strip_comments((ROOT / PKG).read_text())
     regs_pkg = strip_comments((ROOT / REGS_PKG).read_text())
-    pkg_params = read_params(pkg, names)
-    regs_params = read_params(regs_pkg, names)
+    pkg_params, pkg_skipped = read_params(pkg, names)
+    regs_params, regs_skipped = read_params(regs_pkg, names)
+    lost = [name for name in pkg_skipped if name.startswith(("REG_", "ERR_", "CNT_"))] + regs_skipped
+    if lost:
+        raise ValueError(f"cannot evaluate {', '.join(lost)}")
     enums = read_enums(pkg, names)
     cmd_fields = read_struct(pkg, "cal_cmd_t", names, enums)
 
@@ -169,18 +175,13 @@ def generate():
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--check", action="store_true",
-                        help="exit 1 if the committed header differs from the generated one")
+    parser.add_argument("--out", default=str(ROOT / HEADER), help=f"header to write, {HEADER} by default")
     args = parser.parse_args()
-    text = generate()
-    header = ROOT / HEADER
-    if args.check:
-        if not header.exists() or header.read_text() != text:
-            print(f"{HEADER} is out of date: run sw/gen_regs.py", file=sys.stderr)
-            return 1
-        print(f"{HEADER} is up to date")
-        return 0
-    header.write_text(text)
+    try:
+        text = generate()
+    except ValueError as error:
+        sys.exit(f"gen_regs: {error}")
+    Path(args.out).write_text(text)
     return 0
 
 
