@@ -5,7 +5,6 @@ import os
 import re
 import subprocess
 import sys
-import tempfile
 
 HEADER = (
     "# Deliberate test bugs. Each row is planted in a copy of the tree under build/mutants/ "
@@ -281,19 +280,12 @@ def shuffle_pick(items, count, seed_file):
     """Draws count items with shuf, fed by the fixed seed file."""
     if count <= 0 or not items:
         return []
-    with tempfile.NamedTemporaryFile("w", delete=False, encoding="utf-8") as handle:
-        for index in range(len(items)):
-            handle.write(f"{index}\n")
-        name = handle.name
-    try:
-        output = subprocess.run(
-            ["shuf", "-n", str(count), f"--random-source={seed_file}", name],
-            check=True,
-            capture_output=True,
-            text=True,
-        ).stdout
-    finally:
-        os.remove(name)
+    output = subprocess.run(
+        ["shuf", "-i", f"0-{len(items) - 1}", "-n", str(count), f"--random-source={seed_file}"],
+        check=True,
+        capture_output=True,
+        text=True,
+    ).stdout
     return [items[int(word)] for word in output.split()]
 
 
