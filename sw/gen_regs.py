@@ -25,19 +25,21 @@ def strip_comments(text):
 
 
 def evaluate(expr, names):
-    """Evaluate a constant expression of numbers, known names and + - * ( )."""
+    """Evaluate a constant expression of numbers, known names and + - * / ( )."""
     expr = expr.strip()
     number = SV_NUMBER.match(expr)
     if number:
         base = {"h": 16, "d": 10, "b": 2}[number.group(2)]
         return int(number.group(3).replace("_", ""), base)
-    tokens = re.findall(r"\w+|[-+*()]", expr)
+    tokens = re.findall(r"\w+|\S", expr)
     python = []
     for token in tokens:
         if token in names:
             python.append(str(names[token]))
-        elif re.fullmatch(r"\d+", token) or token in "+-*()":
+        elif re.fullmatch(r"\d+", token) or token in ("+", "-", "*", "(", ")"):
             python.append(token)
+        elif token == "/":
+            python.append("//")
         else:
             raise ValueError(f"cannot evaluate '{expr}'")
     return int(eval(" ".join(python), {"__builtins__": {}}))  # pylint: disable=eval-used
