@@ -2,24 +2,22 @@
 import argparse
 import collections
 import concurrent.futures
-import functools
 import os
 import re
 import shlex
 import shutil
-import signal
 import subprocess
 import sys
 import time
 
 sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
-from run_test import ListError, place_folders, read_known, read_rows, read_tests  # noqa: E402
+from run_test import ListError, place_folders, read_known, read_rows, read_tests, run_command  # noqa: E402
 
 PASS_LINE = re.compile(r"\bPASS\b")
 KEY_FIELD = re.compile("\x01([^\x02]*)\x02([^\x01]*)")
 RTL_ROOT = "rtl/"
-BRANCH_KINDS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
-POINT_KINDS = {"block"} | BRANCH_KINDS
+POINT_KINDS = {"block", "if", "else", "elsif", "case", "cond_then", "cond_else"}
+SUMMARY_ROW = re.compile(r"^\s+(\w+)\s*:\s*[\d.]+%\s*\(\s*(\d+)/\s*(\d+)\)\s*$")
 
 
 class CoverError(Exception):
@@ -123,17 +121,7 @@ def run_one(args, build, name, seed, plusargs, out):
     command = [build.binary, f"+verilator+seed+{seed}", f"+verilator+rand+reset+{args.init}",
                f"+verilator+coverage+file+{data_path}"] + words
     start = time.monotonic()
-    timed_out = False
-    with open(log_path, "w", encoding="utf-8") as log:
-        log.write("$ " + shlex.join(command) + "\n")
-        log.flush()
-        process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT, start_new_session=True)
-        try:
-            code = process.wait(timeout=args.timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            code = process.wait()
-            timed_out = True
+    code, timed_out = run_command(command, log_path, args.timeout)
     seconds = f"{time.monotonic() - start:.1f}"
     with open(log_path, encoding="utf-8", errors="replace") as log:
         passed = any(PASS_LINE.search(line) for line in log.readlines()[1:])
@@ -149,145 +137,60 @@ def run_one(args, build, name, seed, plusargs, out):
 
 
 # COVERAGE DATA
+# The merged file is filtered to the RTL's line and branch points less the exclusions, as the
+# Verilator guide suggests for a subset, and verilator_coverage reports on what is left.
 
 
-def read_points(path):
-    """Points of the merged file, keyed by source position and kind, summed over instances."""
-    points = collections.OrderedDict()
+def read_point(text, path, number):
+    try:
+        key, count = text[3:].rstrip("\n").rsplit("' ", 1)
+        return dict(KEY_FIELD.findall(key)), int(count)
+    except ValueError:
+        raise CoverError(f"{path}:{number}: cannot read the coverage point") from None
+
+
+def filter_points(args, merged, target, exclusions):
+    """Writes the RTL's points less the exclusions to target, and returns the user cover hits."""
     user = collections.defaultdict(int)
-    with open(path, encoding="utf-8", errors="replace") as handle:
-        for text in handle:
+    problems = []
+    with open(merged, encoding="utf-8", errors="replace") as source, open(target, "w", encoding="utf-8") as out:
+        for number, text in enumerate(source, 1):
             if not text.startswith("C '"):
+                out.write(text)
                 continue
-            key, count = text[3:].rsplit("' ", 1)
-            fields = dict(KEY_FIELD.findall(key))
-            count = int(count)
+            fields, count = read_point(text, merged, number)
             kind = fields.get("t", "")
             if kind == "user":
-                module = fields.get("page", "").split("/", 1)[-1]
-                user[f"{module}.{fields.get('o', '')}"] += count
+                user[f"{fields.get('page', '').split('/', 1)[-1]}.{fields.get('o', '')}"] += count
                 continue
-            source = fields.get("f", "")
-            if not source.startswith(RTL_ROOT) or kind not in ("line", "branch"):
+            if not fields.get("f", "").startswith(RTL_ROOT) or kind not in ("line", "branch"):
                 continue
-            position = (source, int(fields.get("l", 0)), int(fields.get("n", 0)), fields.get("o", ""))
-            point = points.setdefault(position, {"type": kind, "lines": fields.get("S", ""), "count": 0,
-                                                 "module": fields.get("page", "").split("/", 1)[-1]})
-            point["count"] += count
-    return points, user
-
-
-def write_rtl_data(merged, target):
-    with open(merged, encoding="utf-8", errors="replace") as source, open(target, "w", encoding="utf-8") as out:
-        for text in source:
-            if not text.startswith("C '"):
+            exclusion = exclusions.get((fields["f"], int(fields.get("l", 0)), fields.get("o", "")))
+            if exclusion is None:
                 out.write(text)
                 continue
-            fields = dict(KEY_FIELD.findall(text[3:].rsplit("' ", 1)[0]))
-            if fields.get("f", "").startswith(RTL_ROOT) and fields.get("t") in ("line", "branch"):
-                out.write(text)
-
-
-def unit_of(source):
-    parts = source[len(RTL_ROOT):].split("/")
-    return parts[0] if len(parts) > 1 else "top"
-
-
-@functools.lru_cache(maxsize=None)
-def source_lines(source):
-    try:
-        with open(source, encoding="utf-8", errors="replace") as handle:
-            return tuple(handle.read().splitlines())
-    except OSError:
-        return ()
-
-
-def source_line(source, number):
-    lines = source_lines(source)
-    return lines[number - 1].strip() if 0 < number <= len(lines) else ""
-
-
-def percent(hit, total):
-    return 100.0 * hit / total if total else 100.0
-
-
-# REPORT
-
-
-def summarize(args, points, exclusions):
-    units = collections.OrderedDict()
-    uncovered = []
-    problems = []
-    for (source, line, column, kind), point in points.items():
-        unit = units.setdefault(unit_of(source), {"line": [0, 0, 0], "branch": [0, 0, 0]})
-        exclusion = exclusions.get((source, line, kind))
-        figures = ["line"] if point["type"] == "line" else []
-        if point["type"] == "branch" or kind in BRANCH_KINDS:
-            figures.append("branch")
-        if exclusion is not None:
             exclusion["used"] += 1
-            if point["count"] > 0:
-                problems.append(f"excluded point was hit {point['count']} times: {source}:{line} {kind} "
-                                f"({args.exclusions}:{exclusion['line']})")
-            for figure in figures:
-                unit[figure][2] += 1
-            continue
-        for figure in figures:
-            unit[figure][1] += 1
-            if point["count"] > 0:
-                unit[figure][0] += 1
-        if point["count"] == 0:
-            uncovered.append((source, line, column, kind, point))
+            if count > 0:
+                problems.append(f"excluded point was hit {count} times: {fields['f']}:{fields.get('l')} "
+                                f"{fields.get('o')} ({args.exclusions}:{exclusion['line']})")
     for (source, line, kind), exclusion in exclusions.items():
         if not exclusion["used"]:
             problems.append(f"exclusion matches no point: {source}:{line} {kind} ({args.exclusions}:{exclusion['line']})")
-    return units, uncovered, problems
+    return user, problems
 
 
-def write_summary(args, path, units, results, cover_hits):
-    total = {"line": [0, 0, 0], "branch": [0, 0, 0]}
-    lines = []
-    lines.append("RTL coverage from Verilator, merged over every test below")
-    lines.append("")
-    lines.append("Points are counted once per source position, summed over every instance and build, so a")
-    lines.append("point is covered when any instance hit it. Line: Verilator's line points (statement blocks,")
-    lines.append("case items, elsif arms). Branch: both arms of every if and every ?: (Verilator's branch points)")
-    lines.append("plus case items and the elsif, if and else arms that Verilator books as line points. Points")
-    lines.append(f"listed in {args.exclusions} are left out of both figures.")
-    lines.append("")
-    lines.append(f"{'unit':<10} {'line':>16} {'%':>7} {'branch':>16} {'%':>7} {'excluded':>9}")
-    for unit, figures in units.items():
-        for figure in ("line", "branch"):
-            for index in range(3):
-                total[figure][index] += figures[figure][index]
-        lines.append(row(unit, figures))
-    lines.append(row("total", total))
-    lines.append("")
-    lines.append(f"{'cover point':<40} {'hits':>10}")
-    for name, hits in cover_hits.items():
-        lines.append(f"{name:<40} {hits:>10}")
-    lines.append("")
-    lines.append(f"{'test':<28} {'seed':>6}  {'result':<7} {'time':>8}  note")
-    for suite, name, seed, verdict, seconds, note in results:
-        time_text = "-" if seconds == "-" else seconds + " s"
-        lines.append(f"{suite + '/' + name:<28} {seed:>6}  {verdict:<7} {time_text:>8}  {note}")
-    with open(path, "w", encoding="utf-8") as handle:
-        handle.write("\n".join(lines) + "\n")
-    return total, "\n".join(lines)
-
-
-def row(unit, figures):
-    line_hit, line_total, line_excluded = figures["line"]
-    branch_hit, branch_total, branch_excluded = figures["branch"]
-    return (f"{unit:<10} {line_hit:>7} of {line_total:<5} {percent(line_hit, line_total):>6.1f}% "
-            f"{branch_hit:>7} of {branch_total:<5} {percent(branch_hit, branch_total):>6.1f}% "
-            f"{max(line_excluded, branch_excluded):>9}")
-
-
-def write_uncovered(path, uncovered):
-    with open(path, "w", encoding="utf-8") as handle:
-        for source, line, column, kind, point in sorted(uncovered):
-            handle.write(f"{source}:{line}:{column}\t{kind}\tlines {point['lines']}\t{source_line(source, line)}\n")
+def read_summary(text):
+    """Hit and total of the line and branch rows of the Coverage Summary section."""
+    figures = {}
+    section = False
+    for line in text.splitlines():
+        if not line.startswith(" "):
+            section = line.strip() == "Coverage Summary:"
+            continue
+        match = SUMMARY_ROW.match(line)
+        if section and match and match.group(1) in ("line", "branch"):
+            figures[match.group(1)] = (int(match.group(2)), int(match.group(3)))
+    return figures
 
 
 # MAIN
@@ -373,40 +276,59 @@ def main():
         if verdict != "PASS" and name not in known:
             failures.append(f"{suite}/{name}: {verdict} {note}")
 
-    # Merge, keep the RTL's points and annotate them
+    # Merge, keep the RTL's points, then report and annotate them
     data = [os.path.join(args.out, "run", suite, name + ".dat") for suite, name, *_ in results]
     data = [path for path in data if os.path.isfile(path)]
     merged = os.path.join(args.out, "merged.dat")
     rtl_data = os.path.join(args.out, "rtl.dat")
     annotated = os.path.join(args.out, "annotated")
-    points, user = collections.OrderedDict(), {}
+    report = ""
+    user = {}
     if data:
-        subprocess.run([args.verilator_coverage, "--write", merged] + data, check=True, stdout=subprocess.DEVNULL)
-        write_rtl_data(merged, rtl_data)
-        shutil.rmtree(annotated, ignore_errors=True)
-        subprocess.run([args.verilator_coverage, "--annotate", annotated, "--annotate-all", "--annotate-points",
-                        "--annotate-min", "1", rtl_data], check=True, stdout=subprocess.DEVNULL)
-        points, user = read_points(merged)
+        try:
+            subprocess.run([args.verilator_coverage, "--write", merged] + data, check=True, stdout=subprocess.DEVNULL)
+            user, problems = filter_points(args, merged, rtl_data, exclusions)
+            shutil.rmtree(annotated, ignore_errors=True)
+            report = subprocess.run([args.verilator_coverage, "--report", "summary", rtl_data], check=True,
+                                    capture_output=True, text=True).stdout
+            with open(os.path.join(args.out, "hierarchy.txt"), "w", encoding="utf-8") as handle:
+                subprocess.run([args.verilator_coverage, "--report", "hier", rtl_data], check=True, stdout=handle)
+            subprocess.run([args.verilator_coverage, "--annotate", annotated, "--annotate-all", "--annotate-points",
+                            "--annotate-min", "1", rtl_data], check=True, stdout=subprocess.DEVNULL)
+            subprocess.run([args.verilator_coverage, "--write-info", os.path.join(args.out, "rtl.info"), rtl_data],
+                           check=True, stdout=subprocess.DEVNULL)
+        except (CoverError, subprocess.CalledProcessError) as error:
+            sys.exit(f"coverage: {error}")
+    else:
+        problems = ["no test wrote coverage data"]
+    figures = read_summary(report)
 
-    units, uncovered, problems = summarize(args, points, exclusions)
+    # Summary: the tool's report, the cover points and the tests
     cover_hits = collections.OrderedDict((name, user.get(name, 0)) for name in cover_points)
-    total, text = write_summary(args, os.path.join(args.out, "summary.txt"), units, results, cover_hits)
-    write_uncovered(os.path.join(args.out, "uncovered.txt"), uncovered)
-    print(text)
+    lines = [f"RTL line and branch points of verilator_coverage, less the exclusions in {args.exclusions}", ""]
+    lines += report.splitlines() + ["", f"{'cover point':<40} {'hits':>10}"]
+    lines += [f"{name:<40} {hits:>10}" for name, hits in cover_hits.items()]
+    lines += ["", f"{'test':<28} {'seed':>6}  {'result':<7} {'time':>8}  note"]
+    for suite, name, seed, verdict, seconds, note in results:
+        time_text = "-" if seconds == "-" else seconds + " s"
+        lines.append(f"{suite + '/' + name:<28} {seed:>6}  {verdict:<7} {time_text:>8}  {note}")
+    with open(os.path.join(args.out, "summary.txt"), "w", encoding="utf-8") as handle:
+        handle.write("\n".join(lines) + "\n")
+    print("\n".join(lines))
     print(f"\ncoverage: {len(results)} tests in {time.monotonic() - started:.0f} s; annotated sources in {annotated}, "
-          f"uncovered points in {os.path.join(args.out, 'uncovered.txt')}")
+          f"uncovered points marked with %")
 
     # Verdict
     for build in builds.values():
         if not build.ok:
             problems.append(f"build {build.name} failed, see {build.log}")
     problems += failures
-    if not points:
-        problems.append("no RTL coverage points were recorded")
     for figure, minimum in (("line", args.min_line), ("branch", args.min_branch)):
-        value = percent(total[figure][0], total[figure][1])
-        if value < minimum:
-            problems.append(f"RTL {figure} coverage {value:.1f}% is below {minimum:g}%")
+        hit, total = figures.get(figure, (0, 0))
+        if total == 0:
+            problems.append(f"no RTL {figure} points in the report of verilator_coverage")
+        elif 100.0 * hit / total < minimum:
+            problems.append(f"RTL {figure} coverage {100.0 * hit / total:.1f}% is below {minimum:g}%")
     for name, hits in cover_hits.items():
         if hits == 0:
             problems.append(f"cover point {name} not hit ({cover_points[name]})")
