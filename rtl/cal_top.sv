@@ -37,29 +37,29 @@ module cal_top
     output logic [        SEGS-1:0] punt_error,
     output logic [ SEGS*PORT_W-1:0] punt_port,
     output logic [       BUS_W-1:0] punt_data,
-    output logic [      SEGS*4-1:0] punt_cause,
+    output logic [SEGS*CAUSE_W-1:0] punt_cause,
     input  logic                    punt_ready,
 
     // AXI4-LITE
-    input  logic        s_axi_awvalid,
-    output logic        s_axi_awready,
-    input  logic [11:0] s_axi_awaddr,
-    input  logic [ 2:0] s_axi_awprot,
-    input  logic        s_axi_wvalid,
-    output logic        s_axi_wready,
-    input  logic [31:0] s_axi_wdata,
-    input  logic [ 3:0] s_axi_wstrb,
-    output logic        s_axi_bvalid,
-    input  logic        s_axi_bready,
-    output logic [ 1:0] s_axi_bresp,
-    input  logic        s_axi_arvalid,
-    output logic        s_axi_arready,
-    input  logic [11:0] s_axi_araddr,
-    input  logic [ 2:0] s_axi_arprot,
-    output logic        s_axi_rvalid,
-    input  logic        s_axi_rready,
-    output logic [31:0] s_axi_rdata,
-    output logic [ 1:0] s_axi_rresp,
+    input  logic                  s_axi_awvalid,
+    output logic                  s_axi_awready,
+    input  logic [AXI_ADDR_W-1:0] s_axi_awaddr,
+    input  logic [AXI_PROT_W-1:0] s_axi_awprot,
+    input  logic                  s_axi_wvalid,
+    output logic                  s_axi_wready,
+    input  logic [AXI_DATA_W-1:0] s_axi_wdata,
+    input  logic [AXI_STRB_W-1:0] s_axi_wstrb,
+    output logic                  s_axi_bvalid,
+    input  logic                  s_axi_bready,
+    output logic [AXI_RESP_W-1:0] s_axi_bresp,
+    input  logic                  s_axi_arvalid,
+    output logic                  s_axi_arready,
+    input  logic [AXI_ADDR_W-1:0] s_axi_araddr,
+    input  logic [AXI_PROT_W-1:0] s_axi_arprot,
+    output logic                  s_axi_rvalid,
+    input  logic                  s_axi_rready,
+    output logic [AXI_DATA_W-1:0] s_axi_rdata,
+    output logic [AXI_RESP_W-1:0] s_axi_rresp,
 
     output logic irq
 );
@@ -118,7 +118,7 @@ module cal_top
       punt_error[s]                  = punt_bus.seg[s].error;
       punt_port[s*PORT_W+:PORT_W]    = punt_bus.seg[s].port;
       punt_data[s*SEG_W+:SEG_W]      = punt_bus.seg[s].data;
-      punt_cause[s*4+:4]             = punt_bus.meta[s].cause;
+      punt_cause[s*CAUSE_W+:CAUSE_W] = punt_bus.meta[s].cause;
     end
     out_bus.ready = out_ready;
     punt_bus.ready = punt_ready;

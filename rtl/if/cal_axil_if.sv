@@ -1,24 +1,26 @@
 // AXI4-Lite slave port, 32-bit data and a 4 KB space.
 interface cal_axil_if;
-  logic        awvalid;
-  logic        awready;
-  logic [11:0] awaddr;
-  logic [ 2:0] awprot;
-  logic        wvalid;
-  logic        wready;
-  logic [31:0] wdata;
-  logic [ 3:0] wstrb;
-  logic        bvalid;
-  logic        bready;
-  logic [ 1:0] bresp;
-  logic        arvalid;
-  logic        arready;
-  logic [11:0] araddr;
-  logic [ 2:0] arprot;
-  logic        rvalid;
-  logic        rready;
-  logic [31:0] rdata;
-  logic [ 1:0] rresp;
+  import cal_pkg::*;
+
+  logic                  awvalid;
+  logic                  awready;
+  logic [AXI_ADDR_W-1:0] awaddr;
+  logic [AXI_PROT_W-1:0] awprot;
+  logic                  wvalid;
+  logic                  wready;
+  logic [AXI_DATA_W-1:0] wdata;
+  logic [AXI_STRB_W-1:0] wstrb;
+  logic                  bvalid;
+  logic                  bready;
+  logic [AXI_RESP_W-1:0] bresp;
+  logic                  arvalid;
+  logic                  arready;
+  logic [AXI_ADDR_W-1:0] araddr;
+  logic [AXI_PROT_W-1:0] arprot;
+  logic                  rvalid;
+  logic                  rready;
+  logic [AXI_DATA_W-1:0] rdata;
+  logic [AXI_RESP_W-1:0] rresp;
 
   modport mst(
       output awvalid,

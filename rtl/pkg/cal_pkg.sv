@@ -8,6 +8,7 @@ package cal_pkg;
   localparam int unsigned BUS_W = SEGS * SEG_W;
   localparam int unsigned EMPTY_W = 5;
   localparam int unsigned PORT_W = 2;
+  localparam int unsigned CAUSE_W = 4;
 
   // MPLS AND HEADER FIELDS
   localparam int unsigned LABEL_W = 20;
@@ -61,10 +62,10 @@ package cal_pkg;
 
   // Per start segment sideband on the outputs
   typedef struct packed {
-    logic [NH_W-1:0]  nh;
-    logic [TTL_W-1:0] ttl;        // IP TTL after pop of the bottom label
-    logic             ttl_valid;
-    logic [3:0]       cause;      // punt port only
+    logic [NH_W-1:0]    nh;
+    logic [TTL_W-1:0]   ttl;        // IP TTL after pop of the bottom label
+    logic               ttl_valid;
+    logic [CAUSE_W-1:0] cause;      // punt port only
   } cal_meta_t;
 
   typedef enum logic [1:0] {
@@ -80,7 +81,7 @@ package cal_pkg;
   } cal_dseg_t;
 
   // CAUSES
-  typedef enum logic [3:0] {
+  typedef enum logic [CAUSE_W-1:0] {
     CAUSE_NONE           = 4'd0,
     CAUSE_TRUNCATED      = 4'd1,
     CAUSE_TAG_DEPTH      = 4'd2,
@@ -255,28 +256,35 @@ package cal_pkg;
   localparam int unsigned ERR_BAD_OPCODE = 6;
   localparam int unsigned ERR_FLAGS_W = 7;
 
+  // AXI4-LITE PORT
+  localparam int unsigned AXI_ADDR_W = 12;
+  localparam int unsigned AXI_DATA_W = 32;
+  localparam int unsigned AXI_STRB_W = AXI_DATA_W / 8;
+  localparam int unsigned AXI_PROT_W = 3;
+  localparam int unsigned AXI_RESP_W = 2;
+
   // REGISTER MAP (byte addresses)
-  localparam logic [11:0] REG_ID = 12'h000;
-  localparam logic [11:0] REG_CONFIG = 12'h004;
-  localparam logic [11:0] REG_ETYPE = 12'h010;
-  localparam logic [11:0] REG_TAG_TYPES = 12'h014;
-  localparam logic [11:0] REG_PIPE_TTL = 12'h018;
-  localparam logic [11:0] REG_CMD0 = 12'h020;
-  localparam logic [11:0] REG_CMD1 = 12'h024;
-  localparam logic [11:0] REG_CMD2 = 12'h028;
-  localparam logic [11:0] REG_CMD3 = 12'h02C;
-  localparam logic [11:0] REG_CMD_STATUS = 12'h030;
-  localparam logic [11:0] REG_ERR_FLAGS = 12'h034;
-  localparam logic [11:0] REG_OPEN_ID = 12'h040;
-  localparam logic [11:0] REG_OPEN_STATUS = 12'h044;
-  localparam logic [11:0] REG_LAST_ID = 12'h048;
-  localparam logic [11:0] REG_LAST_BOUNDARY = 12'h04C;
-  localparam logic [11:0] REG_LAST_STATE = 12'h050;
-  localparam logic [11:0] REG_BASE = 12'h054;
-  localparam logic [11:0] REG_SEQ_NEXT = 12'h058;
-  localparam logic [11:0] REG_STICKY = 12'h060;
-  localparam logic [11:0] REG_IRQ_ENABLE = 12'h064;
-  localparam logic [11:0] REG_COUNTER_BASE = 12'h100;
-  localparam logic [31:0] ID_VALUE = 32'hCA15_0100;
+  localparam logic [AXI_ADDR_W-1:0] REG_ID = 12'h000;
+  localparam logic [AXI_ADDR_W-1:0] REG_CONFIG = 12'h004;
+  localparam logic [AXI_ADDR_W-1:0] REG_ETYPE = 12'h010;
+  localparam logic [AXI_ADDR_W-1:0] REG_TAG_TYPES = 12'h014;
+  localparam logic [AXI_ADDR_W-1:0] REG_PIPE_TTL = 12'h018;
+  localparam logic [AXI_ADDR_W-1:0] REG_CMD0 = 12'h020;
+  localparam logic [AXI_ADDR_W-1:0] REG_CMD1 = 12'h024;
+  localparam logic [AXI_ADDR_W-1:0] REG_CMD2 = 12'h028;
+  localparam logic [AXI_ADDR_W-1:0] REG_CMD3 = 12'h02C;
+  localparam logic [AXI_ADDR_W-1:0] REG_CMD_STATUS = 12'h030;
+  localparam logic [AXI_ADDR_W-1:0] REG_ERR_FLAGS = 12'h034;
+  localparam logic [AXI_ADDR_W-1:0] REG_OPEN_ID = 12'h040;
+  localparam logic [AXI_ADDR_W-1:0] REG_OPEN_STATUS = 12'h044;
+  localparam logic [AXI_ADDR_W-1:0] REG_LAST_ID = 12'h048;
+  localparam logic [AXI_ADDR_W-1:0] REG_LAST_BOUNDARY = 12'h04C;
+  localparam logic [AXI_ADDR_W-1:0] REG_LAST_STATE = 12'h050;
+  localparam logic [AXI_ADDR_W-1:0] REG_BASE = 12'h054;
+  localparam logic [AXI_ADDR_W-1:0] REG_SEQ_NEXT = 12'h058;
+  localparam logic [AXI_ADDR_W-1:0] REG_STICKY = 12'h060;
+  localparam logic [AXI_ADDR_W-1:0] REG_IRQ_ENABLE = 12'h064;
+  localparam logic [AXI_ADDR_W-1:0] REG_COUNTER_BASE = 12'h100;
+  localparam logic [AXI_DATA_W-1:0] ID_VALUE = 32'hCA15_0100;
 
 endpackage

@@ -15,9 +15,9 @@ module cal_regs
     output logic                        irq
 );
 
-  localparam int unsigned ADDR_W = 12;
-  localparam int unsigned DATA_W = 32;
-  localparam int unsigned STRB_W = DATA_W / 8;
+  localparam int unsigned ADDR_W = AXI_ADDR_W;
+  localparam int unsigned DATA_W = AXI_DATA_W;
+  localparam int unsigned STRB_W = AXI_STRB_W;
   localparam int unsigned OPERAND_WORDS = 3;
   localparam int unsigned COUNTER_SEL_LSB = $clog2(COUNTER_STRIDE);
   localparam int unsigned COUNTER_SEL_W = $clog2(NUM_COUNTERS);
@@ -48,7 +48,7 @@ module cal_regs
   logic        [     DATA_W-1:0] w_data_q;
   logic        [     STRB_W-1:0] w_strb_q;
   logic                          bvalid_q;
-  logic        [            1:0] bresp_q;
+  logic        [ AXI_RESP_W-1:0] bresp_q;
   logic                          write_exec;
   logic        [     ADDR_W-1:0] write_addr;
   logic        [     DATA_W-1:0] strobe_mask;
@@ -65,7 +65,7 @@ module cal_regs
   read_state_e                   read_state;
   logic        [     ADDR_W-1:0] ar_addr_q;
   logic        [     DATA_W-1:0] rdata_q;
-  logic        [            1:0] rresp_q;
+  logic        [ AXI_RESP_W-1:0] rresp_q;
   logic        [     DATA_W-1:0] read_data;
   logic                          read_slverr;
   logic                          latch_high;
@@ -369,7 +369,7 @@ module cal_regs
         REG_BASE:          read_data = DATA_W'(cmd.base);
         REG_SEQ_NEXT:      read_data = seq_next;
         REG_STICKY: begin
-          read_data[STICKY_CAUSE_LSB+:4] = stat.sticky_cause;
+          read_data[STICKY_CAUSE_LSB+:CAUSE_W] = stat.sticky_cause;
           read_data[STICKY_VALID_BIT]    = stat.sticky_valid;
         end
         REG_IRQ_ENABLE:    read_data = read_view_irq_enable;

@@ -2,8 +2,8 @@
 package cal_regs_pkg;
 
   // AXI RESPONSES
-  localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
-  localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
+  localparam logic [cal_pkg::AXI_RESP_W-1:0] AXI_RESP_OKAY = 2'b00;
+  localparam logic [cal_pkg::AXI_RESP_W-1:0] AXI_RESP_SLVERR = 2'b10;
 
   // CONFIG
   localparam int unsigned CONFIG_FIELD_W = 8;
