@@ -20,7 +20,7 @@ module cal_editor_pack
 
   localparam int unsigned DEPTH = 16;
   localparam int unsigned LEVEL_W = $clog2(DEPTH + 1);
-  localparam int unsigned STARTS_W = 2;
+  localparam int unsigned STARTS_W = $clog2(MAX_OUT_STARTS + 1);
 
   // BUFFER WRITE
   // A gained segment is the end of its frame and holds at most CARRY_BYTES bytes.

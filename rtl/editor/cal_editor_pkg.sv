@@ -12,6 +12,7 @@ package cal_editor_pkg;
   localparam int unsigned COUNT_W = 4;
   localparam int unsigned TAKE_W = 3;
   localparam int unsigned MAX_OUT_STARTS = 2;
+  localparam int unsigned BEAT_STARTS = 2;  // frame starts, and so lookup results, of an input beat
 
   // BYTE POSITIONS
   localparam int unsigned ETH_BYTES = 14;
@@ -27,9 +28,10 @@ package cal_editor_pkg;
   localparam int unsigned NEW_W = NEW_BYTES * 8;
 
   // Position of a segment in its frame
-  localparam logic [1:0] INDEX_FIRST = 2'd0;
-  localparam logic [1:0] INDEX_SECOND = 2'd1;
-  localparam logic [1:0] INDEX_LATER = 2'd2;
+  localparam int unsigned INDEX_W = 2;
+  localparam logic [INDEX_W-1:0] INDEX_FIRST = 2'd0;
+  localparam logic [INDEX_W-1:0] INDEX_SECOND = 2'd1;
+  localparam logic [INDEX_W-1:0] INDEX_LATER = 2'd2;
 
   typedef enum logic [1:0] {
     FRAME_OPEN   = 2'd0,
@@ -55,24 +57,24 @@ package cal_editor_pkg;
 
   // Result fields that the rewrite plan reads
   typedef struct packed {
-    cal_cause_e       cause;
-    cal_slot_t        slot;
-    logic [1:0]       ntags;
-    logic [TC_W-1:0]  tc;
-    logic             bos;
-    logic [TTL_W-1:0] ttl;
-    logic             ipv6;   // payload nibble 6
+    cal_cause_e             cause;
+    cal_slot_t              slot;
+    logic [TAG_COUNT_W-1:0] ntags;
+    logic [TC_W-1:0]        tc;
+    logic                   bos;
+    logic [TTL_W-1:0]       ttl;
+    logic                   ipv6;   // payload nibble 6
   } cal_edit_result_t;
 
   // What the rewrite stage needs of one frame
   typedef struct packed {
-    logic [1:0]       ntags;
-    cal_rewrite_e     rewrite;
-    logic [NEW_W-1:0] labels;     // byte 0 is the first byte of the top label
-    logic             ipv6;       // EtherType after pop of the bottom label
-    logic [NH_W-1:0]  nh;
-    logic [TTL_W-1:0] ttl;
-    logic             ttl_valid;
+    logic [TAG_COUNT_W-1:0] ntags;
+    cal_rewrite_e           rewrite;
+    logic [NEW_W-1:0]       labels;     // byte 0 is the first byte of the top label
+    logic                   ipv6;       // EtherType after pop of the bottom label
+    logic [NH_W-1:0]        nh;
+    logic [TTL_W-1:0]       ttl;
+    logic                   ttl_valid;
   } cal_edit_t;
 
   typedef struct packed {
@@ -88,7 +90,7 @@ package cal_editor_pkg;
     logic [EMPTY_W-1:0] empty;
     logic               error;  // set on the last segment only
     logic [PORT_W-1:0]  port;
-    logic [1:0]         index;
+    logic [INDEX_W-1:0] index;
     cal_frame_sel_e     frame;
     logic [SEG_W-1:0]   data;
   } cal_lane_t;
@@ -108,7 +110,7 @@ package cal_editor_pkg;
     logic [EMPTY_W-1:0] empty;
     logic               error;
     logic [PORT_W-1:0]  port;
-    logic [1:0]         index;
+    logic [INDEX_W-1:0] index;
     cal_frame_sel_e     frame;
     logic [SEG_W-1:0]   data;
   } cal_shifted_t;

@@ -21,7 +21,7 @@ module cal_editor_punt
   localparam int unsigned EVENT_PTR_W = $clog2(EVENT_DEPTH);
   localparam int unsigned EVENT_LEVEL_W = $clog2(EVENT_DEPTH + 1);
   localparam int unsigned EVENT_COUNT_W = $clog2(EVENTS + 1);
-  localparam int unsigned STARTS_W = 2;
+  localparam int unsigned STARTS_W = $clog2(MAX_OUT_STARTS + 1);
   localparam int unsigned LANE_COUNT_W = $clog2(LANES + 1);
   localparam int unsigned MOST_ENDS = SEGS - 1;  // only the first segment ends an older frame
 

@@ -34,11 +34,11 @@ module cal_editor_shift
     for (int p = 0; p < LANES; p++) begin
       cal_lane_t   lane;
       cal_shift_e  shift;
-      int unsigned raw_bytes;
+      int unsigned header_bytes;
 
-      lane      = lanes[p];
-      shift     = pick_frame(frames, lane.frame).shift;
-      raw_bytes = ETH_BYTES + TAG_BYTES * 32'(pick_frame(frames, lane.frame).edit.ntags);
+      lane         = lanes[p];
+      shift        = pick_frame(frames, lane.frame).shift;
+      header_bytes = ETH_BYTES + TAG_BYTES * 32'(pick_frame(frames, lane.frame).edit.ntags);
 
       // Bytes below the top label of a first segment stay in place
       for (int k = 0; k < SEG_BYTES; k++) begin
@@ -54,7 +54,7 @@ module cal_editor_shift
         grow8 = (k < GROW8_BYTES) ? carries[p][8*k+:8] : lane.data[8*(k-GROW8_BYTES)+:8];
         shrink = (k < SEG_BYTES - SHRINK_BYTES) ? lane.data[8*(k+SHRINK_BYTES)+:8] :
             aheads[p].data[8*(k-SEG_BYTES+SHRINK_BYTES)+:8];
-        mode = (lane.index == INDEX_FIRST && k < raw_bytes) ? SHIFT_NONE : shift;
+        mode = (lane.index == INDEX_FIRST && k < header_bytes) ? SHIFT_NONE : shift;
 
         case (mode)
           SHIFT_GROW4:   shifted_next[p].data[8*k+:8] = grow4;

@@ -8,13 +8,13 @@ module cal_editor_steer
     input logic advance,
 
     // DATA BUFFER AND RESULTS
-    input  logic                    dbuf_valid,
-    input  cal_dseg_t   [ SEGS-1:0] dbuf_seg,
-    output logic                    dbuf_pop,
-    input  logic        [      1:0] result_valid,
-    input  cal_result_t [      1:0] result_res,
-    output logic        [      1:0] result_pop,
-    input  logic        [TTL_W-1:0] pipe_ttl,
+    input  logic                          dbuf_valid,
+    input  cal_dseg_t   [       SEGS-1:0] dbuf_seg,
+    output logic                          dbuf_pop,
+    input  logic        [BEAT_STARTS-1:0] result_valid,
+    input  cal_result_t [BEAT_STARTS-1:0] result_res,
+    output logic        [BEAT_STARTS-1:0] result_pop,
+    input  logic        [      TTL_W-1:0] pipe_ttl,
 
     // STEERED BEAT
     output cal_lane_t  [ LANES-1:0]              lanes,
@@ -57,10 +57,10 @@ module cal_editor_steer
   assign result_pop[1] = dbuf_pop && (head_starts > STARTS_W'(1));
 
   // BEAT REGISTER
-  logic                                   beat_valid;
-  cal_dseg_t        [SEGS-1:0]            beat;
-  cal_edit_result_t [     1:0]            beat_res;
-  logic             [     1:0][SEQ_W-1:0] beat_seq;
+  logic                                          beat_valid;
+  cal_dseg_t        [       SEGS-1:0]            beat;
+  cal_edit_result_t [BEAT_STARTS-1:0]            beat_res;
+  logic             [BEAT_STARTS-1:0][SEQ_W-1:0] beat_seq;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -73,7 +73,7 @@ module cal_editor_steer
   always_ff @(posedge clk) begin
     if (dbuf_pop) begin
       beat <= dbuf_seg;
-      for (int r = 0; r < 2; r++) begin
+      for (int r = 0; r < BEAT_STARTS; r++) begin
         beat_res[r] <= edit_result(result_res[r]);
         beat_seq[r] <= result_res[r].seq;
       end
@@ -107,7 +107,7 @@ module cal_editor_steer
   logic       [  SEQ_W-1:0] held_seq;
   logic                     held_start;
   logic       [ PORT_W-1:0] held_port;
-  logic       [        1:0] held_index;
+  logic       [INDEX_W-1:0] held_index;
   logic                     held_error;
   logic       [  SEG_W-1:0] held_data;
   logic       [CARRY_W-1:0] held_carry;
@@ -198,13 +198,13 @@ module cal_editor_steer
   end
 
   // RUNNING FRAME STATE
-  logic           [LANES-1:0][        1:0] pos_index;
+  logic           [LANES-1:0][INDEX_W-1:0] pos_index;
   logic           [LANES-1:0]              pos_error;
   logic           [LANES-1:0][CARRY_W-1:0] pos_carry;
   cal_frame_sel_e [LANES-1:0]              pos_frame;
 
   always_comb begin
-    logic           [        1:0] run_index;
+    logic           [INDEX_W-1:0] run_index;
     logic                         run_error;
     logic           [CARRY_W-1:0] run_carry;
     cal_frame_sel_e               run_frame;

@@ -18,6 +18,7 @@ package cal_pkg;
   localparam int unsigned SEQ_W = 32;
   localparam int unsigned ETYPE_W = 16;
   localparam int unsigned MAX_TAGS = 2;
+  localparam int unsigned TAG_COUNT_W = $clog2(MAX_TAGS + 1);
   localparam int unsigned MAX_LABELS = 4;
   localparam int unsigned RESERVED_LABELS = 16;
   localparam logic [ETYPE_W-1:0] ETYPE_MPLS_DEFAULT = 16'h8847;
@@ -163,14 +164,14 @@ package cal_pkg;
 
   // PARSED HEADER
   typedef struct packed {
-    logic [1:0]         ntags;
-    logic [LABEL_W-1:0] label;     // top label
-    logic [TC_W-1:0]    tc;
-    logic               bos;
-    logic [TTL_W-1:0]   ttl;
-    logic [TC_W-1:0]    next_tc;   // label below the top, when not bottom
-    logic [TTL_W-1:0]   next_ttl;
-    logic [3:0]         ip_ver;    // first payload nibble when the top is bottom
+    logic [TAG_COUNT_W-1:0] ntags;
+    logic [LABEL_W-1:0]     label;     // top label
+    logic [TC_W-1:0]        tc;
+    logic                   bos;
+    logic [TTL_W-1:0]       ttl;
+    logic [TC_W-1:0]        next_tc;   // label below the top, when not bottom
+    logic [TTL_W-1:0]       next_ttl;
+    logic [3:0]             ip_ver;    // first payload nibble when the top is bottom
   } cal_hdr_t;
 
   typedef struct packed {
