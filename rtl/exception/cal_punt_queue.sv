@@ -87,7 +87,7 @@ module cal_punt_queue
   row_desc_t [PREFETCH-1:0] prefetch;
   logic [SEGS-1:0] row_ready;  // window row j is released
   logic [SEGS-1:0] row_ready_next;
-  logic [PREFETCH-1:0] released_above;
+  logic [PREFETCH-1:0] prefetch_released;
   logic [SEGS-1:0] window_mask[SEGS];
   logic window_start[SEGS];
   logic [SEGS-1:0] window_mask_next[SEGS];
@@ -233,17 +233,17 @@ module cal_punt_queue
 
   always_comb begin
     for (int k = 0; k < PREFETCH; k++) begin
-      released_above[k] = (rel_seen - rd_ptr) > ptr_t'(k);
+      prefetch_released[k] = (rel_seen - rd_ptr) > ptr_t'(k);
     end
     for (int j = 0; j < SEGS; j++) begin
       window_mask_next[j]  = prefetch[j].lanes;
       window_start_next[j] = prefetch[j].start;
-      row_ready_next[j]    = released_above[j];
+      row_ready_next[j]    = prefetch_released[j];
       for (int m = 1; m <= SEGS; m++) begin
         if (issue && take_count == STARTS_W'(m)) begin
           window_mask_next[j]  = prefetch[j+m].lanes;
           window_start_next[j] = prefetch[j+m].start;
-          row_ready_next[j]    = released_above[j+m];
+          row_ready_next[j]    = prefetch_released[j+m];
         end
       end
     end

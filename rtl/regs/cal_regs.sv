@@ -68,9 +68,9 @@ module cal_regs
   logic        [ AXI_RESP_W-1:0] rresp_q;
   logic        [     DATA_W-1:0] read_data;
   logic                          read_slverr;
-  logic                          latch_high;
+  logic                          capture_high;
   logic                          in_counters;
-  logic        [     DATA_W-1:0] high_latch_q;
+  logic        [     DATA_W-1:0] counter_high_q;
 
   // REGISTERS
   logic        [    ETYPE_W-1:0] etype_q;
@@ -275,11 +275,11 @@ module cal_regs
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      read_state   <= RD_IDLE;
-      ar_addr_q    <= '0;
-      rdata_q      <= '0;
-      rresp_q      <= AXI_RESP_OKAY;
-      high_latch_q <= '0;
+      read_state     <= RD_IDLE;
+      ar_addr_q      <= '0;
+      rdata_q        <= '0;
+      rresp_q        <= AXI_RESP_OKAY;
+      counter_high_q <= '0;
     end else begin
       case (read_state)
         RD_IDLE: begin
@@ -295,8 +295,8 @@ module cal_regs
           rdata_q    <= read_data;
           rresp_q    <= read_slverr ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
           read_state <= RD_RESPOND;
-          if (latch_high) begin
-            high_latch_q <= stat.cnt_value[2*DATA_W-1:DATA_W];
+          if (capture_high) begin
+            counter_high_q <= stat.cnt_value[2*DATA_W-1:DATA_W];
           end
         end
         RD_RESPOND: begin
@@ -328,15 +328,15 @@ module cal_regs
   assign in_counters = (ar_addr_q >= REG_COUNTER_BASE) && (ar_addr_q < COUNTER_END);
 
   always_comb begin
-    read_data   = '0;
+    read_data = '0;
     read_slverr = 1'b0;
-    latch_high  = 1'b0;
+    capture_high = 1'b0;
     if (in_counters) begin
       if (ar_addr_q[$clog2(COUNTER_HIGH_OFFSET)]) begin
-        read_data = high_latch_q;
+        read_data = counter_high_q;
       end else begin
-        read_data  = stat.cnt_value[DATA_W-1:0];
-        latch_high = 1'b1;
+        read_data = stat.cnt_value[DATA_W-1:0];
+        capture_high = 1'b1;
       end
     end else begin
       case ({
