@@ -3,10 +3,10 @@ module cal_editor_segbuf
   import cal_pkg::*;
   import cal_editor_pkg::*;
 #(
-    parameter int unsigned DEPTH   = 16,
-    parameter int unsigned INPUTS  = MAIN_SLOTS,
-    parameter int unsigned WIDTH   = MAIN_SEG_W,
-    parameter int unsigned LEVEL_W = $clog2(DEPTH + 1)
+    parameter  int unsigned DEPTH   = 16,
+    parameter  int unsigned INPUTS  = MAIN_SLOTS,
+    parameter  int unsigned WIDTH   = MAIN_SEG_W,
+    localparam int unsigned LEVEL_W = $clog2(DEPTH + 1)
 ) (
     input  logic                           clk,
     input  logic                           rst,
