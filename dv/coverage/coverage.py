@@ -93,10 +93,7 @@ def run_build(args, build, objects, jobs):
     command += ["-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_SLOW=-O0", "-MAKEFLAGS", "OPT_GLOBAL=-O1"]
     command += build.overrides + shlex.split(build.suite["sources"]) + objects
     start = time.monotonic()
-    with open(build.log, "w", encoding="utf-8") as log:
-        log.write("$ " + shlex.join(command) + "\n")
-        log.flush()
-        status = subprocess.call(command, stdout=log, stderr=subprocess.STDOUT)
+    status, _ = run_command(command, build.log, None)
     build.ok = status == 0 and os.path.isfile(build.binary)
     return time.monotonic() - start
 
@@ -308,6 +305,8 @@ def main():
     lines = [f"RTL line and branch points of verilator_coverage, less the exclusions in {args.exclusions}", ""]
     lines += report.splitlines() + ["", f"{'cover point':<40} {'hits':>10}"]
     lines += [f"{name:<40} {hits:>10}" for name, hits in cover_hits.items()]
+    lines += ["", "excluded point and reason"]
+    lines += [f"{source}:{line} {kind}: {exclusion['reason']}" for (source, line, kind), exclusion in exclusions.items()]
     lines += ["", f"{'test':<28} {'seed':>6}  {'result':<7} {'time':>8}  note"]
     for suite, name, seed, verdict, seconds, note in results:
         time_text = "-" if seconds == "-" else seconds + " s"
