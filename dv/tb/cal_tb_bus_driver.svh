@@ -29,6 +29,7 @@ class cal_tb_bus_driver;
   longint aborted;
   longint two_start_beats;
   longint straddles;
+  longint segment_starts[SEGMENTS];
 
   function bit busy();
     return current != null || pending.size() > 0 || orphan_left > 0;
@@ -151,6 +152,7 @@ class cal_tb_bus_driver;
             current.error_segment = $urandom_range(segments_of(current) - 1);
           credit -= real'(current.data.size() + WIRE_OVERHEAD);
           frames_started++;
+          segment_starts[s]++;
           if (s == SEGMENTS - 1 && current.data.size() > SEGMENT_BYTES) straddles++;
           emit(s, valid, eop, empty, error, data);
           if (current != null && paused && pause_left > 0) stop_beat = 1;

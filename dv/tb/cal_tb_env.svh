@@ -400,6 +400,9 @@ class cal_tb_env;
     $display("%s: main %0d beats, %0d stalled; punt %0d beats, %0d stalled; %0d commits, %0d aborts",
              test_name, main_monitor.beats, main_monitor.stalled, punt_monitor.beats, punt_monitor.stalled,
              commands.commits, commands.aborts);
+    if (scoreboard.lost_overflow + scoreboard.lost_punt_overflow > 0)
+      $display("%s: frames missing or cut: %0d as OVERFLOW, %0d as PUNT_OVERFLOW", test_name,
+               scoreboard.lost_overflow, scoreboard.lost_punt_overflow);
     if (scoreboard.latency_count > 0)
       $display("%s: start-to-start latency max %0d cycles, mean %0.1f", test_name, scoreboard.latency_max,
                real'(scoreboard.latency_sum) / scoreboard.latency_count);

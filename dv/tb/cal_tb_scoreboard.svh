@@ -3,6 +3,8 @@
 class cal_tb_scoreboard;
   // Knobs
   bit lossy;                  // output stalls may overflow the data buffer or the punt queue
+  bit punt_may_overflow;      // a missing punted frame counts as PUNT_OVERFLOW
+  bit may_overflow;           // a missing or cut frame counts as OVERFLOW
   bit check_port = 1;
   int max_reports = 20;
   bit verbose;
@@ -30,6 +32,10 @@ class cal_tb_scoreboard;
   int lost_to_reset;
   longint adjust[COUNTERS];
   int punt_lost;              // punted frames missing, OVERFLOW or PUNT_OVERFLOW
+  int lost_punt_overflow;     // missing frames moved to PUNT_OVERFLOW in the model
+  int lost_overflow;          // missing or cut frames moved to OVERFLOW in the model
+  cal_tb_frame lost_frames[$];
+  int lost_causes[$];
   int latency_max;
   longint latency_sum;
   int latency_count;
@@ -131,8 +137,29 @@ class cal_tb_scoreboard;
     else main_seen.push_back(frame);
   endfunction
 
-  function bit may_miss(cal_tb_expect expect_);
-    return expect_.partial || expect_.unsure || lossy;
+  function bit may_miss(cal_tb_expect expect_, bit punt = 0);
+    if (expect_.partial || expect_.unsure || lossy || may_overflow) return 1;
+    return punt && punt_may_overflow && expect_.action == REF_ACT_PUNT;
+  endfunction
+
+  // Move a frame missing from its output, or cut on the main output, to the one cause the test
+  // allows for it. Where both queues may overflow a lost punted frame has no single cause, so a test
+  // never allows both while it sends punted frames.
+  function void account_loss(cal_tb_expect expect_, bit punt);
+    int from = punt ? expect_.cause : COUNT_FORWARD;
+    int to = punt && punt_may_overflow ? CAUSE_PUNT_OVERFLOW : CAUSE_OVERFLOW;
+    if (punt && punt_may_overflow && may_overflow)
+      fail($sformatf("lost punted %s may be OVERFLOW or PUNT_OVERFLOW", expect_.frame.describe()));
+    if (cal_ref_moved(from, to) != 0)
+      fail($sformatf("model has no count %0d to move for lost %s", from, expect_.frame.describe()));
+    if (!punt && expect_.error) adjust[COUNT_FORWARD_MAC_ERROR]--;
+    if (to == CAUSE_PUNT_OVERFLOW) lost_punt_overflow++;
+    else lost_overflow++;
+    lost_frames.push_back(expect_.frame);
+    lost_causes.push_back(to);
+    if (verbose)
+      $display("[%0d] %s lost from the %s output, counted as cause %0d", cycle, expect_.frame.describe(),
+               punt ? "punt" : "main", to);
   endfunction
 
   function bit is_prefix(cal_tb_out_frame seen, cal_tb_expect expect_);
@@ -160,12 +187,16 @@ class cal_tb_scoreboard;
 
   // Count a missing prediction
   function void miss(cal_tb_expect expect_, bit punt);
-    if (!may_miss(expect_)) begin
+    if (!may_miss(expect_, punt)) begin
       fail($sformatf("%s output lost: %s", punt ? "punt" : "main", expect_.frame.describe()));
       return;
     end
     if (expect_.partial) return;
     lost_allowed++;
+    if (!lossy && !expect_.unsure) begin
+      account_loss(expect_, punt);
+      return;
+    end
     // A lost punted frame moves to OVERFLOW or PUNT_OVERFLOW, which only the sums tell apart
     if (punt) begin
       punt_lost++;
@@ -250,10 +281,14 @@ class cal_tb_scoreboard;
           for (int k = 0; k < i; k++) miss(queue[k], punt);
           partial_seen++;
           if (!queue[i].partial) begin
-            if (!lossy) fail($sformatf("main output truncated: %s", queue[i].frame.describe()));
-            adjust[COUNT_FORWARD]--;
-            if (queue[i].error) adjust[COUNT_FORWARD_MAC_ERROR]--;
-            adjust[CAUSE_OVERFLOW]++;
+            if (!lossy && may_overflow) begin
+              account_loss(queue[i], 0);
+            end else begin
+              if (!lossy) fail($sformatf("main output truncated: %s", queue[i].frame.describe()));
+              adjust[COUNT_FORWARD]--;
+              if (queue[i].error) adjust[COUNT_FORWARD_MAC_ERROR]--;
+              adjust[CAUSE_OVERFLOW]++;
+            end
           end
           repeat (i + 1) void'(queue.pop_front());
           void'(seen_queue.pop_front());
@@ -302,6 +337,17 @@ class cal_tb_scoreboard;
     admitted.delete();
     main_queue.delete();
     punt_queue.delete();
+  endfunction
+
+  // Frames refused at admission take no number, and which ones were refused depends on timing. Once
+  // the input is quiet, numbering goes on from the device's SEQ_NEXT, which may trail by no more
+  // than the frames lost as OVERFLOW since the last such step.
+  function void resync(int unsigned device_next, int overflow_lost);
+    int refused = int'(next_seq - device_next);
+    if (refused < 0 || refused > overflow_lost)
+      fail($sformatf("SEQ_NEXT %0d with %0d frames numbered here and %0d lost as OVERFLOW", device_next, next_seq,
+                     overflow_lost));
+    next_seq = device_next;
   endfunction
 
   // Reset drops what was in flight and numbers from zero again
