@@ -92,5 +92,6 @@ package cal_tb_pkg;
   `include "cal_tb_tests_exc.svh"
   `include "cal_tb_tests_edit.svh"
   `include "cal_tb_tests_txn.svh"
+  `include "cal_tb_tests_random.svh"
 
 endpackage
