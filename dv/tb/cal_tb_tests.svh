@@ -633,6 +633,7 @@ function automatic cal_tb_test cal_tb_create_test(string name, cal_tb_env env);
     "txn_commit_latency": return cal_tb_create_txn_test(name, env);
     "exc_punt_load": return cal_tb_create_random_test(name, env);
     "exc_punt_load_ready": return cal_tb_create_random_test(name, env);
+    "mix_random": return cal_tb_create_random_test(name, env);
     default: return null;
   endcase
 endfunction

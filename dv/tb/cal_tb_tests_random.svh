@@ -173,11 +173,413 @@ class cal_tb_punt_load_test extends cal_tb_exc_test;
   endtask
 endclass
 
+// MIXED RANDOM TRAFFIC
+// Epochs of random traffic against the model: every kind of frame from 33 bytes to jumbo, starting
+// in any segment at up to 400 Gb/s, with MAC errors, contract violations, pauses and gaps, while
+// transactions with BLOCK, STAGE, COMMIT and ABORT run, refusals and the 256-entry limit included.
+// Each epoch has random punt_ready with the main output ready, or random out_ready with the punt
+// port ready. In the second kind a frame may be refused or cut as OVERFLOW, which the ports show
+// only for forwarded and punted frames, so those epochs send no frame that would be dropped and
+// run no command: frames refused at admission take no number, and the scoreboard follows SEQ_NEXT
+// once the epoch has drained. Resets fall in the middle of traffic. Every epoch ends with every
+// counter, SEQ_NEXT and the transaction registers compared with the model.
+class cal_tb_mix_random_test extends cal_tb_exc_test;
+  localparam int unsigned ERR_STAGE_LIMIT = 32'h08;
+  localparam int unsigned OPEN_POISONED = 32'h1_0000;
+  localparam int LABEL_LIMIT = 32'hFFFFF;
+
+  int resets = 2;
+  int epoch_frames = 600;
+  int contract_percent = 30;  // clean epochs with contract violations
+
+  // ILM mirror by index, to steer the traffic mix; the model decides every outcome
+  int committed_op[int unsigned];
+  int open_op[int unsigned];
+  int unsigned committed_base;
+  int unsigned open_base;
+  int unsigned working[$];    // indices that transactions restage
+
+  // Results
+  int epochs;
+  int lossy_epochs;
+  int resets_done;
+  int transactions;
+  int commits;
+  int aborts;
+  int refusals;
+  int limit_transactions;
+  longint first_cycle;
+
+  function new(cal_tb_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void configure();
+    frames = 60000;
+    void'($value$plusargs("resets=%d", resets));
+    void'($value$plusargs("epoch_frames=%d", epoch_frames));
+    env.generator.min_len = 33;
+    env.generator.max_len = MAX_FRAME;
+    env.generator.jumbo_percent = 2;
+  endfunction
+
+  // ILM MIRROR
+
+  function void refresh_pool();
+    int unsigned label;
+    env.generator.base = committed_base;
+    env.generator.pool.delete();
+    env.generator.miss_labels.delete();
+    foreach (committed_op[index]) begin
+      label = committed_base + index;
+      if (committed_op[index] >= OP_POP && committed_op[index] <= OP_SWAP_PUSH2) env.generator.pool.push_back(label);
+      else env.generator.miss_labels.push_back(label);
+    end
+    while (env.generator.miss_labels.size() < 8) begin
+      int unsigned index = $urandom_range(env.ilm_entries - 1, 16);
+      if (!committed_op.exists(index)) env.generator.miss_labels.push_back(committed_base + index);
+    end
+  endfunction
+
+  function void forget_ilm();
+    committed_op.delete();
+    open_op.delete();
+    committed_base = 0;
+    open_base = 0;
+    working.delete();
+  endfunction
+
+  function int pick_op();
+    int roll = $urandom_range(99);
+    if (roll < 6) return OP_INVALID;
+    if (roll < 10) return $urandom_range(7, 5);
+    return all_ops[$urandom_range(all_ops.size() - 1)];
+  endfunction
+
+  function int unsigned pick_base();
+    if ($urandom_range(3) == 0) return 0;
+    return $urandom_range(LABEL_LIMIT + 1 - env.ilm_entries);
+  endfunction
+
+  // COMMANDS
+
+  task stage_index(int unsigned index, int op, int unsigned marker);
+    cal_tb_entry entry = env.random_entry(open_base + index, all_ops, marker);
+    int result;
+    entry.op = op;
+    env.commands.stage(entry, result);
+    open_op[index] = op;
+  endtask
+
+  task block(int unsigned new_base);
+    int result;
+    env.commands.block(new_base, result);
+    if ((cal_ref_open_status() & OPEN_POISONED) == 0) open_base = new_base;
+  endtask
+
+  // Commit or abort, and carry the outcome into the mirror
+  task end_transaction(bit commit);
+    int result;
+    if (commit) env.commands.commit(result);
+    else env.commands.abort(result);
+    transactions++;
+    if ((result & REF_PUSH_COMMITS) != 0) begin
+      foreach (open_op[index]) committed_op[index] = open_op[index];
+      committed_base = open_base;
+      commits++;
+    end else begin
+      aborts++;
+    end
+    open_op.delete();
+    open_base = committed_base;
+    refresh_pool();
+    if (cal_ref_err_flags() != 0) begin
+      env.commands.clear_errors(ERR_ALL);
+      refusals++;
+    end
+  endtask
+
+  // A working set of indices in a block of its own, committed
+  task set_up_ilm();
+    int unsigned index;
+    bit used[int unsigned];
+    working.delete();
+    while (working.size() < 96) begin
+      index = $urandom_range(env.ilm_entries - 1, 16);
+      if (used.exists(index)) continue;
+      used[index] = 1;
+      working.push_back(index);
+    end
+    block(pick_base());
+    foreach (working[i]) stage_index(working[i], all_ops[$urandom_range(all_ops.size() - 1)], 16'hC000 + i);
+    end_transaction(1);
+  endtask
+
+  task stage_some(int count, int unsigned marker);
+    for (int i = 0; i < count; i++)
+      stage_index(working[$urandom_range(working.size() - 1)], pick_op(), {marker[7:0], 8'(i)});
+  endtask
+
+  // One transaction of a random kind
+  task random_transaction();
+    int unsigned marker = 16'h100 + transactions;
+    int unsigned label;
+    int unsigned index;
+    int result;
+    bit used[int unsigned];
+    case ($urandom_range(9))
+      // Restage part of the working set, sometimes in a new block
+      0, 1, 2: begin
+        if ($urandom_range(3) == 0) begin
+          repeat ($urandom_range(2, 1)) block(pick_base());
+        end
+        stage_some($urandom_range(24, 1), marker);
+        end_transaction(1);
+      end
+      // Staged and aborted
+      3: begin
+        stage_some($urandom_range(12, 1), marker);
+        end_transaction(0);
+      end
+      // A refused STAGE or BLOCK poisons, later commands are refused, and the COMMIT aborts
+      4, 5: begin
+        stage_some($urandom_range(6, 1), marker);
+        case ($urandom_range(2))
+          0: begin
+            label = $urandom_range(15);
+            env.commands.stage(env.random_entry(label, all_ops, marker), result);
+          end
+          1: begin
+            if (open_base >= 17 && $urandom_range(1) == 0) label = $urandom_range(open_base - 1, 16);
+            else if (open_base + env.ilm_entries <= LABEL_LIMIT) label = $urandom_range(LABEL_LIMIT, open_base + env.ilm_entries);
+            else label = $urandom_range(open_base - 1, 16);
+            env.commands.stage(env.random_entry(label, all_ops, marker), result);
+          end
+          default: block(pick_base());
+        endcase
+        if ((cal_ref_open_status() & OPEN_POISONED) == 0)
+          env.scoreboard.fail("model did not poison the transaction on a refusal");
+        if ($urandom_range(1) == 0) stage_some($urandom_range(3, 1), marker);
+        if ($urandom_range(1) == 0) block(pick_base());
+        end_transaction($urandom_range(3) != 0);
+      end
+      // Exactly 256 entries commit, and a 257th is refused
+      6: begin
+        for (int i = 0; i < TRANSACTION_LIMIT; i++) begin
+          do index = $urandom_range(env.ilm_entries - 1, 16);
+          while (used.exists(index));
+          used[index] = 1;
+          stage_index(index, pick_op(), {marker[7:0], 8'(i)});
+        end
+        if ($urandom_range(1) == 0) begin
+          do index = $urandom_range(env.ilm_entries - 1, 16);
+          while (used.exists(index));
+          stage_index(index, OP_SWAP, marker);
+          if ((cal_ref_err_flags() & ERR_STAGE_LIMIT) == 0) env.scoreboard.fail("model did not refuse the 257th entry");
+        end
+        limit_transactions++;
+        end_transaction(1);
+      end
+      // Opcodes that are dropped, one flagged and one silent, inside a transaction that commits
+      7: begin
+        stage_some($urandom_range(4, 1), marker);
+        env.commands.push(env.commands.opcode_word($urandom_range(15, 5)), result);
+        env.commands.push(env.commands.opcode_word(0), result);
+        stage_some($urandom_range(4, 1), marker);
+        end_transaction(1);
+      end
+      // No entries
+      8: end_transaction($urandom_range(1));
+      // A label that missed becomes live
+      default: begin
+        do index = $urandom_range(env.ilm_entries - 1, 16);
+        while (committed_op.exists(index));
+        stage_index(index, all_ops[$urandom_range(all_ops.size() - 1)], marker);
+        end_transaction(1);
+        working.push_back(index);
+      end
+    endcase
+  endtask
+
+  // CONTRACT VIOLATIONS
+
+  function cal_tb_frame one_segment(int segment);
+    cal_tb_frame frame;
+    env.generator.min_len = 20;
+    env.generator.force_tags = 0;
+    env.generator.force_labels = 1;
+    frame = env.generator.make(KIND_FORWARD, $urandom_range(32, 20));
+    env.generator.min_len = 33;
+    env.generator.force_tags = -1;
+    env.generator.force_labels = -1;
+    frame.start_segment = segment;
+    return frame;
+  endfunction
+
+  task inject_contract();
+    cal_tb_frame frame;
+    case ($urandom_range(5))
+      0: begin
+        frame = env.generator.next();
+        frame.start_segment = 3;
+        env.driver.pending.push_back(frame);
+        env.driver.pending.push_back(one_segment(1));
+        env.driver.pending.push_back(one_segment(2));
+        frame = env.generator.next();
+        frame.start_segment = 3;
+        frame.third_start = 1;
+        env.driver.pending.push_back(frame);
+      end
+      1: begin
+        frame = env.generator.make(env.generator.pick_kind(), $urandom_range(600, 100));
+        frame.bad_empty_segment = $urandom_range(segments_of(frame) - 2, 1);
+        env.driver.pending.push_back(frame);
+      end
+      2: env.driver.add_orphans($urandom_range(5, 1), $urandom_range(1));
+      3: begin
+        frame = env.generator.make(env.generator.pick_kind(), $urandom_range(900, 200));
+        frame.cut_segments = $urandom_range(segments_of(frame) - 1, 1);
+        env.driver.pending.push_back(frame);
+      end
+      4: env.driver.pending.push_back(one_segment($urandom_range(3)));
+      default: begin
+        frame = env.generator.next();
+        frame.pause_after = $urandom_range(segments_of(frame) > 1 ? segments_of(frame) - 1 : 1, 1);
+        frame.pause_cycles = $urandom_range(300, 1);
+        env.driver.pending.push_back(frame);
+      end
+    endcase
+  endtask
+
+  // EPOCHS
+
+  function void traffic_mix(bit lossy_epoch);
+    env.generator.reserved_percent = 4;
+    env.generator.out_of_block_percent = 4;
+    env.generator.ttl_percent = 4;
+    env.generator.not_mpls_percent = 4;
+    env.generator.payload_percent = 3;
+    env.generator.miss_percent = lossy_epoch ? 0 : 5;
+    env.generator.tag_depth_percent = lossy_epoch ? 0 : 1;
+    env.generator.stack_depth_percent = lossy_epoch ? 0 : 1;
+    env.generator.mac_error_percent = lossy_epoch ? 0 : 2;
+    env.generator.max_len = $urandom_range(3) == 0 ? MAX_FRAME : ($urandom_range(1) == 0 ? 1518 : 160);
+    env.driver.gap_percent = $urandom_range(3);
+    env.driver.idle_percent = $urandom_range(2);
+    case ($urandom_range(3))
+      0, 1: env.driver.rate_gbps = 400.0;
+      2: env.driver.rate_gbps = 300.0;
+      default: env.driver.rate_gbps = 150.0;
+    endcase
+  endfunction
+
+  task reset_in_traffic();
+    bit [31:0] value;
+    bit [1:0] resp;
+    wait_cycles($urandom_range(300, 20));
+    env.reset($urandom_range(12, 2), $urandom_range(1));
+    env.axi.read(REG_ID, value, resp);
+    if (resp != RESP_OKAY || value != ID_VALUE)
+      env.scoreboard.fail($sformatf("first read after reset gave 0x%08h, response %0d", value, resp));
+    resets_done++;
+    forget_ilm();
+    refresh_pool();
+    env.wait_sweep();
+    set_up_ilm();
+  endtask
+
+  // Drain, move what went missing to its allowed cause, and compare with the model
+  task close_epoch(bit lossy_epoch, int overflow_before);
+    bit [31:0] value;
+    env.frames_to_send = 0;
+    env.main_ready.release_all();
+    env.punt_ready.release_all();
+    settle();
+    env.scoreboard.step(env.cycle);
+    env.scoreboard.drain_end();
+    if (lossy_epoch) begin
+      env.axi.read_ok(REG_SEQ_NEXT, value);
+      env.scoreboard.resync(value, env.scoreboard.lost_overflow - overflow_before);
+    end
+    env.scoreboard.may_overflow = 0;
+    env.scoreboard.punt_may_overflow = 0;
+    env.check_counters();
+    env.commands.check_status();
+  endtask
+
+  task run_epoch(bit reset_now);
+    bit lossy_epoch = !reset_now && $urandom_range(3) == 0;
+    longint started = env.driver.frames_started;
+    int overflow_before = env.scoreboard.lost_overflow;
+    int punt_lost_before = env.scoreboard.lost_punt_overflow;
+    int count = $urandom_range(2 * epoch_frames, epoch_frames / 2);
+    longint epoch_start = env.cycle;
+    traffic_mix(lossy_epoch);
+    if (lossy_epoch) begin
+      env.scoreboard.may_overflow = 1;
+      env.main_ready.ready_percent = $urandom_range(95, 40);
+      env.main_ready.stall_per_mille = $urandom_range(2);
+      env.main_ready.stall_min = 50;
+      env.main_ready.stall_max = 1500;
+      lossy_epochs++;
+    end else begin
+      env.punt_ready.ready_percent = $urandom_range(3) == 0 ? 100 : $urandom_range(95, 10);
+      env.punt_ready.stall_per_mille = $urandom_range(2);
+      env.punt_ready.stall_min = 50;
+      env.punt_ready.stall_max = 1500;
+      env.scoreboard.punt_may_overflow = env.punt_ready.ready_percent < 100 || env.punt_ready.stall_per_mille > 0;
+    end
+    env.frames_to_send = 1_000_000;
+
+    // Commands, contract violations and a reset only where every outcome shows
+    if (!lossy_epoch) begin
+      if ($urandom_range(99) < contract_percent)
+        repeat ($urandom_range(4, 1)) begin
+          wait_cycles($urandom_range(400));
+          inject_contract();
+        end
+      repeat ($urandom_range(4, 1)) random_transaction();
+      if (reset_now) reset_in_traffic();
+    end
+    while (env.driver.frames_started - started < count) @(env.ctl.cb);
+    close_epoch(lossy_epoch, overflow_before);
+    epochs++;
+    $display("%s: epoch %0d%s%s: %0d frames in %0d cycles at %0.0f Gb/s, up to %0d bytes, lost %0d as OVERFLOW and %0d as PUNT_OVERFLOW",
+             env.test_name, epochs, lossy_epoch ? " with out_ready random" : "", reset_now ? " with reset" : "",
+             env.driver.frames_started - started, env.cycle - epoch_start, env.driver.rate_gbps,
+             env.generator.max_len, env.scoreboard.lost_overflow - overflow_before,
+             env.scoreboard.lost_punt_overflow - punt_lost_before);
+  endtask
+
+  virtual task body();
+    int reset_at[$];
+    int planned;
+    first_cycle = env.cycle;
+    env.wait_sweep();
+    set_up_ilm();
+    planned = frames / epoch_frames;
+    if (planned < 1) planned = 1;
+    for (int i = 0; i < resets; i++) reset_at.push_back($urandom_range(planned - 1));
+    for (int epoch = 0; env.driver.frames_started < frames || epoch < planned; epoch++) begin
+      int hits[$] = reset_at.find_index() with (item == epoch);
+      run_epoch(hits.size() > 0);
+    end
+    $display("%s: %0d epochs (%0d with out_ready random), %0d frames, %0d cycles, %0d resets cutting %0d frames in flight",
+             env.test_name, epochs, lossy_epochs, env.driver.frames_started, env.cycle - first_cycle, resets_done,
+             env.scoreboard.lost_to_reset);
+    if (resets_done > 0 && env.scoreboard.lost_to_reset == 0) env.scoreboard.fail("no reset met a frame in flight");
+    $display("%s: %0d transactions, %0d committed, %0d aborted, %0d with refusals or flags, %0d at the 256-entry limit",
+             env.test_name, transactions, commits, aborts, refusals, limit_transactions);
+  endtask
+endclass
+
 function automatic cal_tb_test cal_tb_create_random_test(string name, cal_tb_env env);
   cal_tb_punt_load_test punt_load;
+  cal_tb_mix_random_test mix;
   case (name)
     "exc_punt_load": begin punt_load = new(env, 0); return punt_load; end
     "exc_punt_load_ready": begin punt_load = new(env, 1); return punt_load; end
+    "mix_random": begin mix = new(env); return mix; end
     default: return null;
   endcase
 endfunction
