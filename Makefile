@@ -2,6 +2,7 @@ include tools/tools.mk
 include tools/synth.mk
 include dv/tb/targets.mk
 include dv/tb/txn_targets.mk
+include dv/tb/random.mk
 include dv/coverage/coverage.mk
 include dv/formal/formal.mk
 
