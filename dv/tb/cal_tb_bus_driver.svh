@@ -148,6 +148,7 @@ class cal_tb_bus_driver;
           starter[s] = current;
           current.started = 1;
           current.start_cycle = cycle;
+          current.sent_segment = s;
           if (current.mac_error && current.error_segment < 0 && $urandom_range(1) == 0)
             current.error_segment = $urandom_range(segments_of(current) - 1);
           credit -= real'(current.data.size() + WIRE_OVERHEAD);

@@ -40,6 +40,9 @@ class cal_tb_frame;
   int unsigned seq;
   longint start_cycle;
   longint out_cycle;          // start on an output, set when matched
+  longint out_end_cycle;      // end on an output, set when matched
+  bit out_punt;               // matched on the punt port
+  int sent_segment = -1;      // segment the frame started in
 
   function string describe();
     return $sformatf("frame id 0x%08h seq %0d len %0d port %0d kind %s%s%s", id, seq, data.size(),

@@ -211,6 +211,8 @@ class cal_tb_scoreboard;
     string name = expect_.frame.describe();
     int latency;
     expect_.frame.out_cycle = seen.start_cycle;
+    expect_.frame.out_end_cycle = seen.end_cycle;
+    expect_.frame.out_punt = punt;
     if (seen.data.size() != expect_.data.size() || !is_prefix(seen, expect_)) begin
       fail($sformatf("%s data of %s: %s", punt ? "punt" : "main", name,
                      first_difference(seen, expect_)));

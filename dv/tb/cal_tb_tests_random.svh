@@ -3,10 +3,13 @@
 // PUNT LOAD
 // Frames of 33 to 40 bytes at 400 Gb/s with nothing between them, most punted under five causes and
 // the rest forwarded, so frames start in every segment and two to a beat wherever the rate allows.
+// Commits in one phase move the frames of one entry between the punt port and the main output.
 // With both outputs ready no frame may be lost. With punt_ready random a punted frame may be lost,
 // and only as PUNT_OVERFLOW: the scoreboard moves each missing punted frame to that cause in the
 // model, fails on any other missing frame, and every counter and SEQ_NEXT are then compared exactly.
 class cal_tb_punt_load_test extends cal_tb_exc_test;
+  localparam int PUNT_QUEUE_BEATS = 128;
+
   bit random_ready;
   int forward_percent = 15;
   int min_two_start_percent = 50;
@@ -83,8 +86,56 @@ class cal_tb_punt_load_test extends cal_tb_exc_test;
     return punts[$urandom_range(4)];
   endfunction
 
+  // The entry that POP_PAYLOAD frames hit turns between POP and SWAP_PUSH1 at each commit, so frames
+  // around a boundary move between the punt port and the main output
+  task flip_pop(int commits);
+    cal_tb_entry entry;
+    int result;
+    for (int i = 0; i < commits; i++) begin
+      wait_cycles($urandom_range(300, 50));
+      entry = env.random_entry(base + LABEL_POP, i % 2 == 0 ? '{OP_SWAP_PUSH1} : '{OP_POP}, 16'hA100 + i);
+      env.commands.stage(entry, result);
+      env.commands.commit(result);
+    end
+  endtask
+
+  // Queue beats of a frame packed into beats of its own
+  function int beats_of(cal_tb_frame frame);
+    return (frame.data.size() + SEGMENTS * SEGMENT_BYTES - 1) / (SEGMENTS * SEGMENT_BYTES);
+  endfunction
+
+  // A punted frame lost as PUNT_OVERFLOW must have found the queue full. When it started, the queue
+  // held at most the earlier punted frames that had not yet left the punt port, and frames leave in
+  // order. A loss with room to spare even under that bound fails. Frames with MAC errors are rolled
+  // back at their end, so phases with them are not checked this way.
+  function void check_full(int first, int last, int first_lost);
+    int index_of[int unsigned];
+    int index;
+    int held;
+    int least = PUNT_QUEUE_BEATS * 4;
+    cal_tb_frame lost;
+    for (int i = first; i < last; i++) index_of[batch[i].id] = i;
+    for (int k = first_lost; k < env.scoreboard.lost_frames.size(); k++) begin
+      lost = env.scoreboard.lost_frames[k];
+      if (env.scoreboard.lost_causes[k] != CAUSE_PUNT_OVERFLOW || !index_of.exists(lost.id)) continue;
+      held = 0;
+      for (index = index_of[lost.id] - 1; index >= first; index--) begin
+        if (!batch[index].out_punt) continue;
+        if (batch[index].out_end_cycle < lost.start_cycle) break;
+        held += beats_of(batch[index]);
+      end
+      if (held < least) least = held;
+      if (held + beats_of(lost) <= PUNT_QUEUE_BEATS)
+        env.scoreboard.fail($sformatf("%s lost as PUNT_OVERFLOW with at most %0d of %0d queue beats held",
+                                      lost.describe(), held, PUNT_QUEUE_BEATS));
+    end
+    if (least < PUNT_QUEUE_BEATS * 4)
+      $display("%s: queue beats held when a punted frame was lost, least upper bound %0d", env.test_name, least);
+  endfunction
+
   // One phase of back-to-back frames, with the punt port's ready as given
-  task phase(string name, int count, int ready_percent, int stall_per_mille, int mac_error_percent);
+  task phase(string name, int count, int ready_percent, int stall_per_mille, int mac_error_percent,
+             int commits = 0);
     cal_tb_frame frame;
     longint beats = env.driver.beats;
     longint two_starts = env.driver.two_start_beats;
@@ -92,6 +143,8 @@ class cal_tb_punt_load_test extends cal_tb_exc_test;
     longint punted = env.scoreboard.punted;
     longint lost = env.scoreboard.lost_punt_overflow;
     longint first_cycle = env.cycle;
+    int first = batch.size();
+    int first_lost = env.scoreboard.lost_frames.size();
     env.punt_ready.ready_percent = ready_percent;
     env.punt_ready.stall_per_mille = stall_per_mille;
     env.punt_ready.stall_min = 20;
@@ -103,7 +156,10 @@ class cal_tb_punt_load_test extends cal_tb_exc_test;
       batch.push_back(frame);
       env.driver.pending.push_back(frame);
     end
-    env.wait_sent();
+    fork
+      env.wait_sent();
+      flip_pop(commits);
+    join
     $display("%s: phase %s: %0d frames in %0d cycles, %0.2f a cycle, %0d of %0d beats with two starts",
              env.test_name, name, env.driver.frames_started - started, env.cycle - first_cycle,
              real'(env.driver.frames_started - started) / (env.cycle - first_cycle),
@@ -117,6 +173,7 @@ class cal_tb_punt_load_test extends cal_tb_exc_test;
     env.scoreboard.drain_end();
     $display("%s: phase %s: %0d punted frames out, %0d lost as PUNT_OVERFLOW", env.test_name, name,
              env.scoreboard.punted - punted, env.scoreboard.lost_punt_overflow - lost);
+    if (mac_error_percent == 0) check_full(first, batch.size(), first_lost);
   endtask
 
   // Every segment filled, two starts in every beat, which is above 400 Gb/s for these lengths. The
@@ -142,13 +199,13 @@ class cal_tb_punt_load_test extends cal_tb_exc_test;
     stage_directed();
     if (!random_ready) begin
       phase("both ready", frames / 3, 100, 0, 0);
-      phase("both ready, MAC errors", frames / 3, 100, 0, 3);
+      phase("both ready, MAC errors, commits", frames / 3, 100, 0, 3, 6);
       full_bus(frames / 3);
     end else begin
       phase("punt ready 70%", frames / 4, 70, 0, 0);
       phase("punt ready 40%", frames / 4, 40, 0, 0);
       phase("punt stalls", frames / 4, 95, 10, 0);
-      phase("punt ready 70%, MAC errors", frames / 4, 70, 2, 3);
+      phase("punt ready 70%, MAC errors, commits", frames / 4, 70, 2, 3, 4);
     end
 
     // Every frame was admitted, frames started in every segment, and only allowed losses happened
@@ -463,7 +520,12 @@ class cal_tb_mix_random_test extends cal_tb_exc_test;
     env.generator.tag_depth_percent = lossy_epoch ? 0 : 1;
     env.generator.stack_depth_percent = lossy_epoch ? 0 : 1;
     env.generator.mac_error_percent = lossy_epoch ? 0 : 2;
-    env.generator.max_len = $urandom_range(3) == 0 ? MAX_FRAME : ($urandom_range(1) == 0 ? 1518 : 160);
+    case ($urandom_range(3))
+      0: env.generator.max_len = MAX_FRAME;
+      1: env.generator.max_len = 1518;
+      2: env.generator.max_len = 160;
+      default: env.generator.max_len = 64;
+    endcase
     env.driver.gap_percent = $urandom_range(3);
     env.driver.idle_percent = $urandom_range(2);
     case ($urandom_range(3))
