@@ -236,9 +236,9 @@ endclass
 // transactions with BLOCK, STAGE, COMMIT and ABORT run, refusals and the 256-entry limit included.
 // Each epoch has random punt_ready with the main output ready, or random out_ready with the punt
 // port ready. In the second kind a frame may be refused or cut as OVERFLOW, which the ports show
-// only for forwarded and punted frames, so those epochs send no frame that would be dropped and
-// run no command: frames refused at admission take no number, and the scoreboard follows SEQ_NEXT
-// once the epoch has drained. Resets fall in the middle of traffic. Every epoch ends with every
+// only for forwarded and punted frames, so those epochs send no frame that would be dropped. Frames
+// refused at admission take no number, so there transactions touch only entries that no frame hits
+// before the boundary, and the scoreboard follows SEQ_NEXT once the epoch has drained. Resets fall in the middle of traffic. Every epoch ends with every
 // counter, SEQ_NEXT and the transaction registers compared with the model.
 class cal_tb_mix_random_test extends cal_tb_exc_test;
   localparam int unsigned ERR_STAGE_LIMIT = 32'h08;
@@ -375,6 +375,53 @@ class cal_tb_mix_random_test extends cal_tb_exc_test;
   task stage_some(int count, int unsigned marker);
     for (int i = 0; i < count; i++)
       stage_index(working[$urandom_range(working.size() - 1)], pick_op(), {marker[7:0], 8'(i)});
+  endtask
+
+  function int unsigned fresh_index();
+    int unsigned index;
+    int unsigned label;
+    int found[$];
+    forever begin
+      index = $urandom_range(env.ilm_entries - 1, 16);
+      label = committed_base + index;
+      if (committed_op.exists(index) || open_op.exists(index)) continue;
+      found = env.generator.miss_labels.find_first_index() with (item == label);
+      if (found.size() == 0) return index;
+    end
+  endfunction
+
+  // While frames may be refused, a transaction stages only entries that no frame hits before its
+  // boundary and moves no block, so no frame's outcome depends on its number
+  task quiet_transaction();
+    int unsigned marker = 16'h100 + transactions;
+    int unsigned label;
+    int result;
+    case ($urandom_range(4))
+      0, 1: begin
+        repeat ($urandom_range(16, 1)) stage_index(fresh_index(), pick_op(), marker);
+        end_transaction($urandom_range(3) != 0);
+      end
+      2: begin
+        repeat ($urandom_range(4, 1)) stage_index(fresh_index(), pick_op(), marker);
+        if ($urandom_range(1) == 0) begin
+          label = $urandom_range(15);
+        end else if (open_base + env.ilm_entries <= LABEL_LIMIT) begin
+          label = $urandom_range(LABEL_LIMIT, open_base + env.ilm_entries);
+        end else begin
+          label = $urandom_range(open_base - 1, 16);
+        end
+        env.commands.stage(env.random_entry(label, all_ops, marker), result);
+        stage_index(fresh_index(), pick_op(), marker);
+        end_transaction(1);
+      end
+      3: begin
+        for (int i = 0; i <= TRANSACTION_LIMIT; i++) stage_index(fresh_index(), pick_op(), {marker[7:0], 8'(i)});
+        if ((cal_ref_err_flags() & ERR_STAGE_LIMIT) == 0) env.scoreboard.fail("model did not refuse the 257th entry");
+        limit_transactions++;
+        end_transaction(1);
+      end
+      default: end_transaction(1);
+    endcase
   endtask
 
   // One transaction of a random kind
@@ -593,8 +640,10 @@ class cal_tb_mix_random_test extends cal_tb_exc_test;
     end
     env.frames_to_send = 1_000_000;
 
-    // Commands, contract violations and a reset only where every outcome shows
-    if (!lossy_epoch) begin
+    // Contract violations, a reset and most commands only where every outcome shows
+    if (lossy_epoch) begin
+      repeat ($urandom_range(2)) quiet_transaction();
+    end else begin
       if ($urandom_range(99) < contract_percent)
         repeat ($urandom_range(4, 1)) begin
           wait_cycles($urandom_range(400));
@@ -615,6 +664,7 @@ class cal_tb_mix_random_test extends cal_tb_exc_test;
 
   virtual task body();
     int reset_at[$];
+    int hits[$];
     int planned;
     first_cycle = env.cycle;
     env.wait_sweep();
@@ -623,7 +673,7 @@ class cal_tb_mix_random_test extends cal_tb_exc_test;
     if (planned < 1) planned = 1;
     for (int i = 0; i < resets; i++) reset_at.push_back($urandom_range(planned - 1));
     for (int epoch = 0; env.driver.frames_started < frames || epoch < planned; epoch++) begin
-      int hits[$] = reset_at.find_index() with (item == epoch);
+      hits = reset_at.find_index() with (item == epoch);
       run_epoch(hits.size() > 0);
     end
     $display("%s: %0d epochs (%0d with out_ready random), %0d frames, %0d cycles, %0d resets cutting %0d frames in flight",
