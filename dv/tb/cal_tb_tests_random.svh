@@ -255,6 +255,7 @@ class cal_tb_mix_random_test extends cal_tb_exc_test;
   int unsigned committed_base;
   int unsigned open_base;
   int unsigned working[$];    // indices that transactions restage
+  cal_tb_frame cut_frame;     // last frame sent cut short
 
   // Results
   int epochs;
@@ -539,11 +540,16 @@ class cal_tb_mix_random_test extends cal_tb_exc_test;
         frame.bad_empty_segment = $urandom_range(segments_of(frame) - 2, 1);
         env.driver.pending.push_back(frame);
       end
-      2: env.driver.add_orphans($urandom_range(5, 1), $urandom_range(1));
+      // Segments without start sent while a cut frame is still open would continue that frame
+      2: begin
+        while (cut_frame != null && !(cut_frame.started && env.driver.open_frame != cut_frame)) @(env.ctl.cb);
+        env.driver.add_orphans($urandom_range(5, 1), $urandom_range(1));
+      end
       3: begin
         frame = env.generator.make(env.generator.pick_kind(), $urandom_range(900, 200));
         frame.cut_segments = $urandom_range(segments_of(frame) - 1, 1);
         env.driver.pending.push_back(frame);
+        cut_frame = frame;
       end
       4: env.driver.pending.push_back(one_segment($urandom_range(3)));
       default: begin

@@ -1,10 +1,10 @@
 # LONG RANDOM RUNS
 # mix_random on more frames and resets than the test target gives it. Each line of
 # dv/tb/random_long.txt is one run with its seed, and the runs go in parallel under -j.
-# Include this file after the TESTS section of the Makefile.
 
+BUILD ?= build
 RANDOM_LIST := dv/tb/random_long.txt
-RANDOM_OUT := $(TEST_OUT)/random
+RANDOM_OUT := $(BUILD)/test/random
 RANDOM_TIMEOUT ?= 7200
 RANDOM_RUNS := random_long_1 random_long_2 random_long_3 random_long_4
 
