@@ -3,7 +3,8 @@
 // PUNT LOAD
 // Frames of 33 to 40 bytes at 400 Gb/s with nothing between them, most punted under five causes and
 // the rest forwarded, so frames start in every segment and two to a beat wherever the rate allows.
-// Commits in one phase move the frames of one entry between the punt port and the main output.
+// Commits in one phase move the frames of one entry between the punt port and the main output, and
+// the last phase with both outputs ready takes lengths up to 160 bytes.
 // With both outputs ready no frame may be lost. With punt_ready random a punted frame may be lost,
 // and only as PUNT_OVERFLOW: the scoreboard moves each missing punted frame to that cause in the
 // model, fails on any other missing frame, and every counter and SEQ_NEXT are then compared exactly.
@@ -135,7 +136,7 @@ class cal_tb_punt_load_test extends cal_tb_exc_test;
 
   // One phase of back-to-back frames, with the punt port's ready as given
   task phase(string name, int count, int ready_percent, int stall_per_mille, int mac_error_percent,
-             int commits = 0);
+             int commits = 0, int max_len = 40);
     cal_tb_frame frame;
     longint beats = env.driver.beats;
     longint two_starts = env.driver.two_start_beats;
@@ -150,7 +151,7 @@ class cal_tb_punt_load_test extends cal_tb_exc_test;
     env.punt_ready.stall_min = 20;
     env.punt_ready.stall_max = 400;
     for (int i = 0; i < count; i++) begin
-      frame = short_frame(pick_kind(), $urandom_range(40, 33));
+      frame = short_frame(pick_kind(), $urandom_range(max_len, 33));
       frame.mac_error = $urandom_range(99) < mac_error_percent;
       kind_frames[frame.kind]++;
       batch.push_back(frame);
@@ -164,7 +165,7 @@ class cal_tb_punt_load_test extends cal_tb_exc_test;
              env.test_name, name, env.driver.frames_started - started, env.cycle - first_cycle,
              real'(env.driver.frames_started - started) / (env.cycle - first_cycle),
              env.driver.two_start_beats - two_starts, env.driver.beats - beats);
-    if (100 * (env.driver.two_start_beats - two_starts) < min_two_start_percent * (env.driver.beats - beats))
+    if (max_len <= 40 && 100 * (env.driver.two_start_beats - two_starts) < min_two_start_percent * (env.driver.beats - beats))
       env.scoreboard.fail($sformatf("phase %s: two starts in only %0d of %0d beats", name,
                                     env.driver.two_start_beats - two_starts, env.driver.beats - beats));
     env.punt_ready.release_all();
@@ -188,7 +189,10 @@ class cal_tb_punt_load_test extends cal_tb_exc_test;
     env.axi.read_ok(REG_SEQ_NEXT, value);
     env.scoreboard.resync(value, env.scoreboard.lost_overflow - overflow_before);
     env.scoreboard.may_overflow = 0;
+
+    // The driver spends wire credit on every start even at no rate, so the debt is cleared
     env.driver.rate_gbps = 400.0;
+    env.driver.credit = 0.0;
     $display("%s: phase every segment: %0d frames refused at the input", env.test_name,
              env.scoreboard.lost_overflow - overflow_before);
   endtask
@@ -201,6 +205,7 @@ class cal_tb_punt_load_test extends cal_tb_exc_test;
       phase("both ready", frames / 3, 100, 0, 0);
       phase("both ready, MAC errors, commits", frames / 3, 100, 0, 3, 6);
       full_bus(frames / 3);
+      phase("up to 160 bytes", frames / 3, 100, 0, 0, 0, 160);
     end else begin
       phase("punt ready 70%", frames / 4, 70, 0, 0);
       phase("punt ready 40%", frames / 4, 40, 0, 0);
