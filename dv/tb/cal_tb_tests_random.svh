@@ -241,10 +241,11 @@ endclass
 // transactions with BLOCK, STAGE, COMMIT and ABORT run, refusals and the 256-entry limit included.
 // Each epoch has random punt_ready with the main output ready, or random out_ready with the punt
 // port ready. In the second kind a frame may be refused or cut as OVERFLOW, which the ports show
-// only for forwarded and punted frames, so those epochs send no frame that would be dropped. Frames
-// refused at admission take no number, so there transactions touch only entries that no frame hits
-// before the boundary, and the scoreboard follows SEQ_NEXT once the epoch has drained. Resets fall in the middle of traffic. Every epoch ends with every
-// counter, SEQ_NEXT and the transaction registers compared with the model.
+// only for forwarded and punted frames, so those epochs send no frame that would be dropped, and
+// some fill the bus above 400 Gb/s. Frames refused at admission take no number, so there
+// transactions touch only entries that no frame hits before the boundary, and the scoreboard
+// follows SEQ_NEXT once the epoch has drained. Resets fall in the middle of traffic. Every epoch
+// ends with every counter, SEQ_NEXT and the transaction registers compared with the model.
 class cal_tb_mix_random_test extends cal_tb_exc_test;
   localparam int unsigned ERR_STAGE_LIMIT = 32'h08;
   localparam int unsigned OPEN_POISONED = 32'h1_0000;
@@ -591,6 +592,11 @@ class cal_tb_mix_random_test extends cal_tb_exc_test;
       2: env.driver.rate_gbps = 300.0;
       default: env.driver.rate_gbps = 150.0;
     endcase
+
+    // Where every loss is OVERFLOW the bus may also be filled above 400 Gb/s. The driver spends
+    // wire credit on every start even at no rate, so the debt is cleared at each epoch.
+    if (lossy_epoch && $urandom_range(3) == 0) env.driver.rate_gbps = 0.0;
+    env.driver.credit = 0.0;
   endfunction
 
   task reset_in_traffic();
@@ -666,9 +672,10 @@ class cal_tb_mix_random_test extends cal_tb_exc_test;
     while (env.driver.frames_started - started < count) @(env.ctl.cb);
     close_epoch(lossy_epoch, overflow_before);
     epochs++;
-    $display("%s: epoch %0d%s%s: %0d frames in %0d cycles at %0.0f Gb/s, up to %0d bytes, lost %0d as OVERFLOW and %0d as PUNT_OVERFLOW",
+    $display("%s: epoch %0d%s%s: %0d frames in %0d cycles at %s, up to %0d bytes, lost %0d as OVERFLOW and %0d as PUNT_OVERFLOW",
              env.test_name, epochs, lossy_epoch ? " with out_ready random" : "", reset_now ? " with reset" : "",
-             env.driver.frames_started - started, env.cycle - epoch_start, env.driver.rate_gbps,
+             env.driver.frames_started - started, env.cycle - epoch_start,
+             env.driver.rate_gbps > 0.0 ? $sformatf("%0.0f Gb/s", env.driver.rate_gbps) : "a full bus",
              env.generator.max_len, env.scoreboard.lost_overflow - overflow_before,
              env.scoreboard.lost_punt_overflow - punt_lost_before);
   endtask
