@@ -1,8 +1,5 @@
 include tools/tools.mk
 include tools/synth.mk
-include dv/tb/targets.mk
-include dv/tb/txn_targets.mk
-include dv/tb/random.mk
 include dv/coverage/coverage.mk
 include dv/formal/formal.mk
 
@@ -256,3 +253,9 @@ mutants-draw:
 mutants:
 	$(PYTHON) dv/mutants/run.py --table $(MUTANT_TABLE) --table $(MUTANT_TARGETED) \
 	  --enabled $(MUTANT_ENABLED) --out $(BUILD)/mutants --timeout $(TEST_TIMEOUT) $(MUTANT_IDS)
+
+# MEASUREMENTS AND LONG RUNS
+# These includes use the test variables above, so they come last.
+include dv/tb/targets.mk
+include dv/tb/txn_targets.mk
+include dv/tb/random.mk
