@@ -9,6 +9,7 @@ module cal_formal_top
     parameter bit          CHECK_COMMIT   = 1'b1,
     parameter bit          CHECK_ATOMIC   = 1'b1,
     parameter bit          CHECK_OPS      = 1'b1,
+    parameter bit          CHECK_FRAMES   = 1'b1,  // commit task follows the watched frame too
     parameter bit          DEFINED_OPS    = 1'b1   // STAGE carries operations 0 to 4 only
 ) (
     input logic clk,
@@ -21,6 +22,7 @@ module cal_formal_top
     // SOFTWARE ROLE
     input logic     cmd_push,
     input cal_cmd_t cmd_word,
+    input logic     cmd_refuse,  // the registers refuse a push while ERR_PUSH_FULL is set
 
     // EDITOR ROLE
     input logic [1:0] pop,
@@ -59,7 +61,8 @@ module cal_formal_top
   cal_cmd_if commands ();
 
   // RESET
-  // The run starts in reset. Registers without a reset start from any value.
+  // The run starts in reset, and reset may come again in any later cycle. Registers without a
+  // reset start from any value and keep theirs through a later reset.
   logic first_cycle = 1'b1;
   logic started = 1'b0;  // reset has been seen
   logic checking;
@@ -72,7 +75,9 @@ module cal_formal_top
   end
 
   always_comb begin
-    assume (rst == first_cycle);
+    if (first_cycle) begin
+      assume (rst);
+    end
   end
 
   assign checking = started && !rst;
@@ -137,13 +142,13 @@ module cal_formal_top
     );
 
     // SOFTWARE ROLE
-    // Pushes respect full, so the registers never refuse one.
-    assign commands.push    = cmd_push && !rst;
+    // A push while the FIFO is full reaches the engine, which drops it, and is reported refused.
+    // Any other push may be refused as well, as the registers do while ERR_PUSH_FULL is set.
+    assign commands.push    = cmd_push && !cmd_refuse && !rst;
     assign commands.cmd     = cmd_word;
-    assign commands.refused = 1'b0;
+    assign commands.refused = cmd_push && (cmd_refuse || commands.full) && !rst;
 
     always_comb begin
-      assume (!cmd_push || !commands.full);
       assume (cmd_word.reserved == '0);
       if (DEFINED_OPS) begin
         assume (cmd_word.op <= OP_SWAP_PUSH2);
@@ -712,6 +717,7 @@ module cal_formal_top
 
     logic [LABEL_W-1:0] newest_base;
     logic [LABEL_W:0] difference;
+    logic accepted;
     logic push_in_block;
     logic stage_taken;
     logic stage_refused;
@@ -723,14 +729,15 @@ module cal_formal_top
     assign newest_base = open_block ? open_base : order_base;
     assign difference = {1'b0, cmd_word.label} - {1'b0, newest_base};
     assign push_in_block = !difference[LABEL_W] && (difference[LABEL_W-1:INDEX_W] == '0);
-    assign stage_taken = commands.push && (cmd_word.opcode == CMD_STAGE) && !open_poisoned &&
+    assign accepted = commands.push && !commands.full;
+    assign stage_taken = accepted && (cmd_word.opcode == CMD_STAGE) && !open_poisoned &&
         (cmd_word.label >= FIRST_LABEL) && push_in_block;
-    assign stage_refused = commands.push && (cmd_word.opcode == CMD_STAGE) && !stage_taken;
-    assign block_taken = commands.push && (cmd_word.opcode == CMD_BLOCK) && !open_poisoned &&
+    assign stage_refused = accepted && (cmd_word.opcode == CMD_STAGE) && !stage_taken;
+    assign block_taken = accepted && (cmd_word.opcode == CMD_BLOCK) && !open_poisoned &&
         !open_staged;
-    assign block_refused = commands.push && (cmd_word.opcode == CMD_BLOCK) && !block_taken;
-    assign commits = commands.push && (cmd_word.opcode == CMD_COMMIT) && !open_poisoned;
-    assign ends = commands.push &&
+    assign block_refused = accepted && (cmd_word.opcode == CMD_BLOCK) && !block_taken;
+    assign commits = accepted && (cmd_word.opcode == CMD_COMMIT) && !open_poisoned;
+    assign ends = accepted &&
         ((cmd_word.opcode == CMD_COMMIT) || (cmd_word.opcode == CMD_ABORT));
 
     // Staged content carries the transaction identifier in its next hop
@@ -759,7 +766,8 @@ module cal_formal_top
           order_base <= open_base;
         end
       end else begin
-        if (stage_refused || block_refused) begin
+        // A refused push poisons the transaction open after the last accepted command
+        if (stage_refused || block_refused || commands.refused) begin
           open_poisoned <= 1'b1;
         end
         if (block_taken) begin
@@ -890,14 +898,24 @@ module cal_formal_top
     assign seen.content = slot_content(watch_rsp.slot);
     assign newer = (committed_q != watch_expect);
 
+    // What the committed epoch finds in the replica image now
+    view_t committed_view;
+
+    assign committed_view.known = 1'b1;
+    assign committed_view.found = committed.live;
+    assign committed_view.content = committed;
+
     always_comb begin
       if (checking) begin
         commit_announced : assert (!flip_seen || (pending_count != '0));
         commit_base : assert (epoch.base == base_now);
-        if (watch_answered && newer) begin
+        if (g_image.selected_known) begin
+          commit_image : assert (same_view(g_image.view_before, committed_view));
+        end
+        if (CHECK_FRAMES && watch_answered && newer) begin
           commit_before_boundary : assert (same_view(seen, expected));
         end
-        if (watch_answered && !newer) begin
+        if (CHECK_FRAMES && watch_answered && !newer) begin
           commit_from_boundary : assert (same_view(seen, expected));
         end
       end
@@ -907,6 +925,36 @@ module cal_formal_top
       if (checking) begin
         cover_from_boundary : cover (watch_answered && !newer && expected.found);
         cover_before_boundary : cover (watch_answered && newer);
+      end
+    end
+
+    // Reach of the bound: a STAGE and its COMMIT, a lookup of the committed content, the retire
+    // pass and the next flip
+    logic [1:0] flips;
+    logic found_new;
+    logic retired_first;
+
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        flips         <= '0;
+        found_new     <= 1'b0;
+        retired_first <= 1'b0;
+      end else begin
+        if (flip_seen && (flips != '1)) begin
+          flips <= flips + 1'b1;
+        end
+        if (watch_answered && !newer && expected.found) begin
+          found_new <= 1'b1;
+        end
+        if ((flips == 2'd1) && (commands.last_state == TXN_RETIRED)) begin
+          retired_first <= 1'b1;
+        end
+      end
+    end
+
+    always_comb begin
+      if (checking) begin
+        cover_commit_sequence : cover (flip_seen && (flips == 2'd1) && found_new && retired_first);
       end
     end
   end
