@@ -138,6 +138,8 @@ module cal_txn_chk
   logic base_ok;
   logic retire_ok;
   logic [INDEX_W-1:0] retire_index;
+  logic image_ok;
+  logic [INDEX_W-1:0] image_index;
 
   // The model updates its tables in order within the edge, so it uses blocking assignments.
   // verilator lint_off BLKSEQ
@@ -152,11 +154,14 @@ module cal_txn_chk
     frame_t frame;
     logic [INDEX_W-1:0] word_first;
     logic [LABEL_W-1:0] base;
+    logic [INDEX_W-1:0] published[$];
 
     frame_due    <= '0;
     announced_ok <= 1'b1;
     base_ok      <= 1'b1;
     retire_ok    <= 1'b1;
+    image_ok     <= 1'b1;
+    published.delete();
 
     if (rst) begin
       committed.delete();
@@ -201,7 +206,9 @@ module cal_txn_chk
           announced_ok <= 1'b0;
         end else begin
           for (int unsigned n = pending_size.pop_front(); n > 0; n--) begin
-            committed[pending_index.pop_front()] = pending_slot.pop_front();
+            index = pending_index.pop_front();
+            committed[index] = pending_slot.pop_front();
+            published.push_back(index);
           end
           base = pending_base.pop_front();
           if (pending_block.pop_front()) begin
@@ -211,6 +218,15 @@ module cal_txn_chk
       end
       tag_q = epoch_tag;
       base_ok <= (epoch_base == committed_base);
+
+      // The image gives the committed epoch the content just published
+      foreach (published[n]) begin
+        if (image_view(published[n], epoch_tag, seen) &&
+            !same_view(seen, committed_view(published[n]))) begin
+          image_ok    <= 1'b0;
+          image_index <= published[n];
+        end
+      end
 
       // Frames numbered this cycle take the content in force now
       for (int d = 0; d < 2; d++) begin
@@ -245,6 +261,13 @@ module cal_txn_chk
             image_slot1[index] = wr[0].slot;
           end else begin
             image_slot0[index] = wr[0].slot;
+          end
+        end
+        for (int n = 0; n < CTRL_PER_WORD; n++) begin
+          if (image_view(word_first + INDEX_W'(n), epoch_tag, later) &&
+              !same_view(later, committed_view(word_first + INDEX_W'(n)))) begin
+            image_ok    <= 1'b0;
+            image_index <= word_first + INDEX_W'(n);
           end
         end
         for (int n = 0; n < CTRL_PER_WORD; n++) begin
@@ -382,6 +405,11 @@ module cal_txn_chk
   retire_invisible :
   assert property (@(posedge clk) disable iff (rst) retire_ok)
   else $error("a write changed what the committed epoch finds in entry %0d", retire_index);
+
+  // The committed epoch finds in the image exactly the content the commands committed
+  commit_image :
+  assert property (@(posedge clk) disable iff (rst) image_ok)
+  else $error("the committed epoch finds in entry %0d other content than was committed", image_index);
 
   writes_mirrored :
   assert property (@(posedge clk) disable iff (rst)
