@@ -4,10 +4,13 @@ progress
 atomic
 commit
 ops
+fifo
+reach
 
 # Full proofs by k-induction: order, progress, atomic and ops. Bounded check: commit to depth 21,
-# which reaches the first flip of the committed tag at step 12 but not a lookup of committed
-# content, which needs more than 25 steps.
+# which reaches the first flip of the committed tag at step 12 and the first retire write, but not
+# a lookup of committed content nor the next commit. The reach task looks for that sequence and is
+# run by hand, because it takes far longer than the CI budget.
 [options]
 order: mode prove
 order: depth 1
@@ -24,6 +27,11 @@ commit: timeout 900
 ops: mode prove
 ops: depth 2
 ops: timeout 300
+fifo: mode prove
+fifo: depth 2
+fifo: timeout 300
+reach: mode cover
+reach: depth 40
 
 [engines]
 order: smtbmc bitwuzla
@@ -31,13 +39,17 @@ progress: smtbmc yices
 atomic: smtbmc bitwuzla
 commit: abc bmc3
 ops: smtbmc yices
+fifo: smtbmc yices
+reach: btor btormc
 
 [script]
-order: read_slang -f dv/formal/formal.f --top cal_formal_top -G RTL_ENGINE=0 -G CHECK_PROGRESS=0 -G CHECK_COMMIT=0 -G CHECK_ATOMIC=0 -G CHECK_OPS=0
-progress: read_slang -f dv/formal/formal.f --top cal_formal_top -G RTL_ENGINE=0 -G CHECK_ORDER=0 -G CHECK_COMMIT=0 -G CHECK_ATOMIC=0 -G CHECK_OPS=0
-atomic: read_slang -f dv/formal/formal.f -f rtl/update/update.f --top cal_formal_top -G CHECK_ORDER=0 -G CHECK_PROGRESS=0 -G CHECK_COMMIT=0 -G CHECK_OPS=0 -G DEFINED_OPS=0
-commit: read_slang -f dv/formal/formal.f -f rtl/update/update.f --top cal_formal_top -G CHECK_ORDER=0 -G CHECK_PROGRESS=0 -G CHECK_ATOMIC=0 -G CHECK_OPS=0
-ops: read_slang -f dv/formal/formal.f --top cal_formal_top -G RTL_ENGINE=0 -G CHECK_ORDER=0 -G CHECK_PROGRESS=0 -G CHECK_COMMIT=0 -G CHECK_ATOMIC=0
+order: read_slang -f dv/formal/formal.f --top cal_formal_top -G RTL_ENGINE=0 -G CHECK_PROGRESS=0 -G CHECK_COMMIT=0 -G CHECK_ATOMIC=0 -G CHECK_OPS=0 -G CHECK_FIFO=0
+progress: read_slang -f dv/formal/formal.f --top cal_formal_top -G RTL_ENGINE=0 -G CHECK_ORDER=0 -G CHECK_COMMIT=0 -G CHECK_ATOMIC=0 -G CHECK_OPS=0 -G CHECK_FIFO=0
+atomic: read_slang -f dv/formal/formal.f -f rtl/update/update.f --top cal_formal_top -G CHECK_ORDER=0 -G CHECK_PROGRESS=0 -G CHECK_COMMIT=0 -G CHECK_OPS=0 -G CHECK_FIFO=0 -G DEFINED_OPS=0
+commit: read_slang -f dv/formal/formal.f -f rtl/update/update.f --top cal_formal_top -G CHECK_ORDER=0 -G CHECK_PROGRESS=0 -G CHECK_ATOMIC=0 -G CHECK_OPS=0 -G CHECK_FIFO=0
+fifo: read_slang -f dv/formal/formal.f -f rtl/update/update.f --top cal_formal_top -G CHECK_ORDER=0 -G CHECK_PROGRESS=0 -G CHECK_COMMIT=0 -G CHECK_ATOMIC=0 -G CHECK_OPS=0
+reach: read_slang -f dv/formal/formal.f -f rtl/update/update.f --top cal_formal_top -G CHECK_ORDER=0 -G CHECK_PROGRESS=0 -G CHECK_ATOMIC=0 -G CHECK_OPS=0 -G CHECK_FIFO=0
+ops: read_slang -f dv/formal/formal.f --top cal_formal_top -G RTL_ENGINE=0 -G CHECK_ORDER=0 -G CHECK_PROGRESS=0 -G CHECK_COMMIT=0 -G CHECK_ATOMIC=0 -G CHECK_FIFO=0
 prep -top cal_formal_top
 
 [files]

@@ -9,7 +9,7 @@ module cal_formal_top
     parameter bit          CHECK_COMMIT   = 1'b1,
     parameter bit          CHECK_ATOMIC   = 1'b1,
     parameter bit          CHECK_OPS      = 1'b1,
-    parameter bit          CHECK_FRAMES   = 1'b1,  // commit task follows the watched frame too
+    parameter bit          CHECK_FIFO     = 1'b1,
     parameter bit          DEFINED_OPS    = 1'b1   // STAGE carries operations 0 to 4 only
 ) (
     input logic clk,
@@ -36,7 +36,8 @@ module cal_formal_top
 
     // WATCHED NUMBER AND ENTRY, held for the whole run
     input logic [              SEQ_W-1:0] watch_seq,
-    input logic [$clog2(ILM_ENTRIES)-1:0] watch_index
+    input logic [$clog2(ILM_ENTRIES)-1:0] watch_index,
+    input logic [                    7:0] watch_push
 );
 
   localparam int unsigned PIPES = 2;
@@ -85,16 +86,19 @@ module cal_formal_top
   // WATCHED NUMBER AND ENTRY
   logic [  SEQ_W-1:0] watch_seq_q;
   logic [INDEX_W-1:0] watch_index_q;
+  logic [        7:0] watch_push_q;
 
   always_ff @(posedge clk) begin
     watch_seq_q   <= watch_seq;
     watch_index_q <= watch_index;
+    watch_push_q  <= watch_push;
   end
 
   always_comb begin
     if (!first_cycle) begin
       assume (watch_seq == watch_seq_q);
       assume (watch_index == watch_index_q);
+      assume (watch_push == watch_push_q);
     end
   end
 
@@ -142,9 +146,9 @@ module cal_formal_top
     );
 
     // SOFTWARE ROLE
-    // A push while the FIFO is full reaches the engine, which drops it, and is reported refused.
-    // Any other push may be refused as well, as the registers do while ERR_PUSH_FULL is set.
-    assign commands.push    = cmd_push && !cmd_refuse && !rst;
+    // A push while the FIFO is full is refused, and any other push may be refused as well, as the
+    // registers do while ERR_PUSH_FULL is set. A refused push reaches the engine as refused alone.
+    assign commands.push    = cmd_push && !cmd_refuse && !commands.full && !rst;
     assign commands.cmd     = cmd_word;
     assign commands.refused = cmd_push && (cmd_refuse || commands.full) && !rst;
 
@@ -717,7 +721,6 @@ module cal_formal_top
 
     logic [LABEL_W-1:0] newest_base;
     logic [LABEL_W:0] difference;
-    logic accepted;
     logic push_in_block;
     logic stage_taken;
     logic stage_refused;
@@ -729,15 +732,14 @@ module cal_formal_top
     assign newest_base = open_block ? open_base : order_base;
     assign difference = {1'b0, cmd_word.label} - {1'b0, newest_base};
     assign push_in_block = !difference[LABEL_W] && (difference[LABEL_W-1:INDEX_W] == '0);
-    assign accepted = commands.push && !commands.full;
-    assign stage_taken = accepted && (cmd_word.opcode == CMD_STAGE) && !open_poisoned &&
+    assign stage_taken = commands.push && (cmd_word.opcode == CMD_STAGE) && !open_poisoned &&
         (cmd_word.label >= FIRST_LABEL) && push_in_block;
-    assign stage_refused = accepted && (cmd_word.opcode == CMD_STAGE) && !stage_taken;
-    assign block_taken = accepted && (cmd_word.opcode == CMD_BLOCK) && !open_poisoned &&
+    assign stage_refused = commands.push && (cmd_word.opcode == CMD_STAGE) && !stage_taken;
+    assign block_taken = commands.push && (cmd_word.opcode == CMD_BLOCK) && !open_poisoned &&
         !open_staged;
-    assign block_refused = accepted && (cmd_word.opcode == CMD_BLOCK) && !block_taken;
-    assign commits = accepted && (cmd_word.opcode == CMD_COMMIT) && !open_poisoned;
-    assign ends = accepted &&
+    assign block_refused = commands.push && (cmd_word.opcode == CMD_BLOCK) && !block_taken;
+    assign commits = commands.push && (cmd_word.opcode == CMD_COMMIT) && !open_poisoned;
+    assign ends = commands.push &&
         ((cmd_word.opcode == CMD_COMMIT) || (cmd_word.opcode == CMD_ABORT));
 
     // Staged content carries the transaction identifier in its next hop
@@ -912,10 +914,10 @@ module cal_formal_top
         if (g_image.selected_known) begin
           commit_image : assert (same_view(g_image.view_before, committed_view));
         end
-        if (CHECK_FRAMES && watch_answered && newer) begin
+        if (watch_answered && newer) begin
           commit_before_boundary : assert (same_view(seen, expected));
         end
-        if (CHECK_FRAMES && watch_answered && !newer) begin
+        if (watch_answered && !newer) begin
           commit_from_boundary : assert (same_view(seen, expected));
         end
       end
@@ -955,6 +957,88 @@ module cal_formal_top
     always_comb begin
       if (checking) begin
         cover_commit_sequence : cover (flip_seen && (flips == 2'd1) && found_new && retired_first);
+      end
+    end
+  end
+
+  // COMMAND FIFO
+  // The watched push, counted modulo 256 from reset, is followed to the FIFO head. It must leave in
+  // push order, and the engine must poison the transaction after it exactly when a push was
+  // refused while it was the newest command. With no command queued, a refusal poisons the open
+  // transaction at once.
+  localparam int unsigned PUSH_W = 8;
+  localparam int unsigned CMD_PTR_W = $clog2(CMD_FIFO_DEPTH);
+
+  if (RTL_ENGINE && CHECK_FIFO) begin : g_fifo
+    logic [PUSH_W-1:0] pushed;
+    logic [PUSH_W-1:0] popped;
+    logic [PUSH_W-1:0] queued;
+    logic [PUSH_W-1:0] ahead;  // commands in front of the watched one
+    logic watch_queued;
+    logic watch_newest;
+    logic watch_leaves;
+    logic watch_marked;
+    cal_cmd_t watch_cmd;
+    logic marked_now;
+    logic popping;
+    logic [CMD_PTR_W-1:0] watch_slot;
+
+    assign popping = g_engine.u_engine.u_fifo.do_pop;
+    assign queued = pushed - popped;
+    assign ahead = watch_push - popped;
+    assign watch_queued = ahead < queued;
+    assign watch_newest = watch_queued && (ahead == queued - 1'b1);
+    assign watch_leaves = watch_queued && (ahead == '0) && popping;
+    assign marked_now = watch_marked || (commands.refused && watch_newest);
+    assign watch_slot = g_engine.u_engine.u_fifo.read_ptr + CMD_PTR_W'(ahead);
+
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        pushed       <= '0;
+        popped       <= '0;
+        watch_marked <= 1'b0;
+      end else begin
+        pushed <= pushed + PUSH_W'(commands.push);
+        popped <= popped + PUSH_W'(popping);
+        if (commands.push && (pushed == watch_push)) begin
+          watch_cmd    <= cmd_word;
+          watch_marked <= 1'b0;
+        end else if (commands.refused && watch_newest) begin
+          watch_marked <= 1'b1;
+        end
+      end
+    end
+
+    always_comb begin
+      if (checking) begin
+        fifo_level : assert (commands.level == queued[CMD_LEVEL_W-1:0] &&
+            queued <= PUSH_W'(CMD_FIFO_DEPTH));
+        fifo_full : assert (commands.full == (queued == PUSH_W'(CMD_FIFO_DEPTH)));
+        fifo_refused_direct :
+        assert (g_engine.u_engine.poison_open == (commands.refused &&
+            ((queued == '0) || ((queued == PUSH_W'(1)) && popping))));
+        if (watch_leaves) begin
+          fifo_order : assert (g_engine.u_engine.head_cmd == watch_cmd);
+          fifo_refused_poison :
+          assert ((g_engine.u_engine.head_poison || g_engine.u_engine.poison_open) == marked_now);
+        end
+
+        // Invariants of the FIFO
+        fifo_pointers :
+        assert (g_engine.u_engine.u_fifo.write_ptr ==
+            g_engine.u_engine.u_fifo.read_ptr + CMD_PTR_W'(queued));
+        if (watch_queued) begin
+          fifo_watch_stored :
+          assert (g_engine.u_engine.u_fifo.store[watch_slot] == watch_cmd &&
+              g_engine.u_engine.u_fifo.poison[watch_slot] == watch_marked);
+        end
+      end
+    end
+
+    always_comb begin
+      if (checking) begin
+        cover_refused_behind : cover (watch_leaves && watch_marked && queued > PUSH_W'(1));
+        cover_refused_full : cover (commands.refused && commands.full && watch_newest);
       end
     end
   end

@@ -7,10 +7,11 @@ PYTHON ?= python3
 FORMAL_OUT := $(or $(BUILD),build)/formal
 FORMAL_SBY := dv/formal/cal_formal.sby
 FORMAL_PREFIX := $(FORMAL_OUT)/cal_formal
-FORMAL_TASKS := order progress atomic commit ops
+FORMAL_TASKS := order progress atomic commit ops fifo
+FORMAL_MANUAL := reach
 FORMAL_JOBS ?= $(shell nproc)
 
-.PHONY: formal $(addprefix formal-,$(FORMAL_TASKS))
+.PHONY: formal $(addprefix formal-,$(FORMAL_TASKS) $(FORMAL_MANUAL))
 
 formal:
 	@rm -rf $(addprefix $(FORMAL_PREFIX)_,$(FORMAL_TASKS))
@@ -19,8 +20,8 @@ formal:
 	  >$(FORMAL_OUT)/sby.log 2>&1 || true
 	@$(PYTHON) dv/formal/formal_summary.py --prefix $(FORMAL_PREFIX) $(FORMAL_TASKS)
 
-# One task alone, for debugging
-$(addprefix formal-,$(FORMAL_TASKS)): formal-%:
+# One task alone, for debugging, or a task outside CI
+$(addprefix formal-,$(FORMAL_TASKS) $(FORMAL_MANUAL)): formal-%:
 	@rm -rf $(FORMAL_PREFIX)_$*
 	@mkdir -p $(FORMAL_OUT)
 	@$(SBY) -f --prefix $(FORMAL_PREFIX) $(FORMAL_SBY) $* >$(FORMAL_OUT)/sby-$*.log 2>&1 || true
