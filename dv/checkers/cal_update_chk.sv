@@ -7,10 +7,14 @@ module cal_update_chk
 
     // COMMAND FIFO
     input logic                   push,
+    input cal_cmd_t               push_cmd,
     input logic                   refused,
     input logic                   full,
     input logic [CMD_LEVEL_W-1:0] level,
     input logic                   pop,
+    input cal_cmd_t               head_cmd,
+    input logic                   head_poison,
+    input logic                   poison_open,
 
     // TRANSACTIONS
     input logic                   tag,
@@ -71,6 +75,60 @@ module cal_update_chk
   commands_wait_for_sweep :
   assert property (@(posedge clk) disable iff (rst) sweeping |-> !pop)
   else $error("command taken during the clear sweep");
+
+  // COMMAND ORDER AND REFUSALS
+  // Commands leave in push order. The transaction after a command is poisoned when a push was
+  // refused while that command was the newest in the FIFO, and a refusal with none queued poisons
+  // the open transaction at once.
+  typedef struct packed {
+    cal_cmd_t cmd;
+    logic     marked;
+  } queued_t;
+
+  queued_t queued[$];
+  logic order_ok;
+  logic poison_ok;
+  logic direct_ok;
+
+  // The model edits its queue in order within the edge, so it uses blocking assignments.
+  // verilator lint_off BLKSEQ
+  always @(posedge clk) begin
+    queued_t front;
+    logic leaves_now;
+
+    order_ok  <= 1'b1;
+    poison_ok <= 1'b1;
+    leaves_now = pop && (queued.size() == 1);
+    direct_ok <= (poison_open == (refused && ((queued.size() == 0) || leaves_now)));
+    if (rst) begin
+      queued.delete();
+    end else begin
+      if (refused && (queued.size() != 0)) begin
+        queued[$].marked = 1'b1;
+      end
+      if (pop && (queued.size() != 0)) begin
+        front = queued.pop_front();
+        order_ok  <= (head_cmd === front.cmd);
+        poison_ok <= ((head_poison || poison_open) == front.marked);
+      end
+      if (push) begin
+        queued.push_back('{cmd: push_cmd, marked: 1'b0});
+      end
+    end
+  end
+  // verilator lint_on BLKSEQ
+
+  commands_in_order :
+  assert property (@(posedge clk) disable iff (rst) order_ok)
+  else $error("command left the FIFO out of push order");
+
+  refusal_poisons_after_newest :
+  assert property (@(posedge clk) disable iff (rst) poison_ok)
+  else $error("poison after a command does not follow the pushes refused while it was newest");
+
+  refusal_poisons_open :
+  assert property (@(posedge clk) disable iff (rst) direct_ok)
+  else $error("refusal with no command queued did not poison the open transaction alone");
 
   // TAGS AND BASE
   open_tag_complement :
