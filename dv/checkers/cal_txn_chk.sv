@@ -221,8 +221,8 @@ module cal_txn_chk
 
       // The image gives the committed epoch the content just published
       foreach (published[n]) begin
-        if (image_view(published[n], epoch_tag, seen) &&
-            !same_view(seen, committed_view(published[n]))) begin
+        if (image_ctrl.exists(published[n]) && (!image_view(published[n], epoch_tag, seen) ||
+            !same_view(seen, committed_view(published[n])))) begin
           image_ok    <= 1'b0;
           image_index <= published[n];
         end
@@ -264,8 +264,11 @@ module cal_txn_chk
           end
         end
         for (int n = 0; n < CTRL_PER_WORD; n++) begin
-          if (image_view(word_first + INDEX_W'(n), epoch_tag, later) &&
-              !same_view(later, committed_view(word_first + INDEX_W'(n)))) begin
+          if (image_ctrl.exists(word_first + INDEX_W'(n)) && (!image_view(
+                  word_first + INDEX_W'(n), epoch_tag, later
+              ) || !same_view(
+                  later, committed_view(word_first + INDEX_W'(n))
+              ))) begin
             image_ok    <= 1'b0;
             image_index <= word_first + INDEX_W'(n);
           end
@@ -406,7 +409,8 @@ module cal_txn_chk
   assert property (@(posedge clk) disable iff (rst) retire_ok)
   else $error("a write changed what the committed epoch finds in entry %0d", retire_index);
 
-  // The committed epoch finds in the image exactly the content the commands committed
+  // The committed epoch finds in the image exactly the content the commands committed, in a slot
+  // that has been written
   commit_image :
   assert property (@(posedge clk) disable iff (rst) image_ok)
   else $error("the committed epoch finds in entry %0d other content than was committed", image_index);

@@ -911,8 +911,9 @@ module cal_formal_top
       if (checking) begin
         commit_announced : assert (!flip_seen || (pending_count != '0));
         commit_base : assert (epoch.base == base_now);
-        if (g_image.selected_known) begin
-          commit_image : assert (same_view(g_image.view_before, committed_view));
+        if (g_image.ctrl_known) begin
+          commit_image :
+          assert (g_image.selected_known && same_view(g_image.view_before, committed_view));
         end
         if (watch_answered && newer) begin
           commit_before_boundary : assert (same_view(seen, expected));
