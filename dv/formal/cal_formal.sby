@@ -7,10 +7,10 @@ ops
 fifo
 reach
 
-# Full proofs by k-induction: order, progress, atomic and ops. Bounded check: commit to depth 21,
-# which reaches the first flip of the committed tag at step 12 and the first retire write, but not
-# a lookup of committed content nor the next commit. The reach task looks for that sequence and is
-# run by hand, because it takes far longer than the CI budget.
+# Full proofs by k-induction: order, progress, atomic, ops and fifo. Bounded check: commit to depth
+# 21, which reaches the first flip of the committed tag at step 12 but no retire write, lookup of
+# committed content or second commit. The reach task looks for that sequence and is run by hand,
+# because it takes far longer than the CI budget.
 [options]
 order: mode prove
 order: depth 1
