@@ -155,6 +155,7 @@ module cal_txn_chk
     logic [INDEX_W-1:0] word_first;
     logic [LABEL_W-1:0] base;
     logic [INDEX_W-1:0] published[$];
+    logic written;  // the slot the entry points at has been written
 
     frame_due    <= '0;
     announced_ok <= 1'b1;
@@ -221,10 +222,12 @@ module cal_txn_chk
 
       // The image gives the committed epoch the content just published
       foreach (published[n]) begin
-        if (image_ctrl.exists(published[n]) && (!image_view(published[n], epoch_tag, seen) ||
-            !same_view(seen, committed_view(published[n])))) begin
-          image_ok    <= 1'b0;
-          image_index <= published[n];
+        index = published[n];
+        if (image_ctrl.exists(index)) begin
+          if (!image_view(index, epoch_tag, seen) || !same_view(seen, committed_view(index))) begin
+            image_ok    <= 1'b0;
+            image_index <= index;
+          end
         end
       end
 
@@ -264,13 +267,13 @@ module cal_txn_chk
           end
         end
         for (int n = 0; n < CTRL_PER_WORD; n++) begin
-          if (image_ctrl.exists(word_first + INDEX_W'(n)) && (!image_view(
-                  word_first + INDEX_W'(n), epoch_tag, later
-              ) || !same_view(
-                  later, committed_view(word_first + INDEX_W'(n))
-              ))) begin
-            image_ok    <= 1'b0;
-            image_index <= word_first + INDEX_W'(n);
+          index = word_first + INDEX_W'(n);
+          if (image_ctrl.exists(index)) begin
+            written = image_view(index, epoch_tag, later);
+            if (!written || !same_view(later, committed_view(index))) begin
+              image_ok    <= 1'b0;
+              image_index <= index;
+            end
           end
         end
         for (int n = 0; n < CTRL_PER_WORD; n++) begin
@@ -413,7 +416,8 @@ module cal_txn_chk
   // that has been written
   commit_image :
   assert property (@(posedge clk) disable iff (rst) image_ok)
-  else $error("the committed epoch finds in entry %0d other content than was committed", image_index);
+  else
+    $error("the committed epoch finds in entry %0d other content than was committed", image_index);
 
   writes_mirrored :
   assert property (@(posedge clk) disable iff (rst)

@@ -6,15 +6,15 @@ module cal_update_chk
     input logic rst,
 
     // COMMAND FIFO
-    input logic                   push,
-    input cal_cmd_t               push_cmd,
-    input logic                   refused,
-    input logic                   full,
-    input logic [CMD_LEVEL_W-1:0] level,
-    input logic                   pop,
-    input cal_cmd_t               head_cmd,
-    input logic                   head_poison,
-    input logic                   poison_open,
+    input logic                       push,
+    input cal_cmd_t                   push_cmd,
+    input logic                       refused,
+    input logic                       full,
+    input logic     [CMD_LEVEL_W-1:0] level,
+    input logic                       pop,
+    input cal_cmd_t                   head_cmd,
+    input logic                       head_poison,
+    input logic                       poison_open,
 
     // TRANSACTIONS
     input logic                   tag,

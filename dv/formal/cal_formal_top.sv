@@ -22,7 +22,7 @@ module cal_formal_top
     // SOFTWARE ROLE
     input logic     cmd_push,
     input cal_cmd_t cmd_word,
-    input logic     cmd_refuse,  // the registers refuse a push while ERR_PUSH_FULL is set
+    input logic     cmd_refuse, // the registers refuse a push while ERR_PUSH_FULL is set
 
     // EDITOR ROLE
     input logic [1:0] pop,
@@ -903,8 +903,8 @@ module cal_formal_top
     // What the committed epoch finds in the replica image now
     view_t committed_view;
 
-    assign committed_view.known = 1'b1;
-    assign committed_view.found = committed.live;
+    assign committed_view.known   = 1'b1;
+    assign committed_view.found   = committed.live;
     assign committed_view.content = committed;
 
     always_comb begin
@@ -1012,8 +1012,8 @@ module cal_formal_top
 
     always_comb begin
       if (checking) begin
-        fifo_level : assert (commands.level == queued[CMD_LEVEL_W-1:0] &&
-            queued <= PUSH_W'(CMD_FIFO_DEPTH));
+        fifo_level :
+        assert (commands.level == queued[CMD_LEVEL_W-1:0] && queued <= PUSH_W'(CMD_FIFO_DEPTH));
         fifo_full : assert (commands.full == (queued == PUSH_W'(CMD_FIFO_DEPTH)));
         fifo_refused_direct :
         assert (g_engine.u_engine.poison_open == (commands.refused &&
