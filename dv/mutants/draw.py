@@ -332,7 +332,7 @@ def main():
     for kind in pools:
         pools[kind] = [item for item in pools[kind] if (item[1], item[3]) not in taken]
 
-    control_count = args.count // 2
+    control_count = (args.count + 1) // 2
     drawn = [("control", item) for item in shuffle_pick(pools["control"], control_count, args.seed_file)]
     drawn += [
         ("datapath", item) for item in shuffle_pick(pools["datapath"], args.count - control_count, args.seed_file)
