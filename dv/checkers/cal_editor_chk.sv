@@ -18,12 +18,12 @@ module cal_editor_chk
     input logic        [     1:0] result_pop,
 
     // outputs
-    input cal_seg_t   [SEGS-1:0] out_seg,
-    input cal_meta_t  [SEGS-1:0] out_meta,
-    input logic                  out_ready,
-    input cal_seg_t   [SEGS-1:0] punt_seg,
-    input cal_meta_t  [SEGS-1:0] punt_meta,
-    input cal_event_t [     2:0] ev,
+    input cal_seg_t   [  SEGS-1:0] out_seg,
+    input cal_meta_t  [  SEGS-1:0] out_meta,
+    input logic                    out_ready,
+    input cal_seg_t   [  SEGS-1:0] punt_seg,
+    input cal_meta_t  [  SEGS-1:0] punt_meta,
+    input cal_event_t [EVENTS-1:0] ev,
 
     // buffer levels
     input logic [ $clog2(MAIN_DEPTH+1)-1:0] main_level,
@@ -32,7 +32,6 @@ module cal_editor_chk
 );
 
   localparam int unsigned MAX_STARTS = 2;
-  localparam int unsigned EVENTS = 3;
   localparam int unsigned ETH_BYTES = 14;
   localparam int unsigned LABEL_BYTES = 4;
 

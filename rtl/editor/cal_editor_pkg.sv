@@ -5,7 +5,6 @@ package cal_editor_pkg;
   // SIZES
   localparam int unsigned LANES = SEGS + 1;  // held segment, then the four of a beat
   localparam int unsigned FRAMES = 3;  // open frame and the two starts of a beat
-  localparam int unsigned EVENTS = 3;
   localparam int unsigned MAIN_SLOTS = 2 * LANES;  // each lane and the segment a frame gains
   localparam int unsigned MAIN_MOST = 8;  // five lanes and three frame ends
   localparam int unsigned RANK_W = 3;

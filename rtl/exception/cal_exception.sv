@@ -10,7 +10,6 @@ module cal_exception
           cal_stat_if.exc    stat
 );
 
-  localparam int unsigned EVENTS = 3;
   localparam int unsigned STAGES = 4;
   localparam int unsigned INC_W = 4;
   localparam int unsigned CNT_W = 64;

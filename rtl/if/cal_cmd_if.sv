@@ -10,11 +10,11 @@ interface cal_cmd_if;
   logic                             full;
 
   // status
-  logic           [           31:0] open_id;
+  logic           [   TXN_ID_W-1:0] open_id;
   logic           [TXN_COUNT_W-1:0] open_count;
   logic                             open_poisoned;
   logic                             open_block;
-  logic           [           31:0] last_id;
+  logic           [   TXN_ID_W-1:0] last_id;
   logic           [      SEQ_W-1:0] last_boundary;
   cal_txn_state_e                   last_state;
   logic           [    LABEL_W-1:0] base;

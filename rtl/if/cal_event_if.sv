@@ -3,17 +3,17 @@ interface cal_event_if;
   import cal_pkg::*;
 
   // editor, in frame order, up to three frame ends a cycle
-  cal_event_t [      2:0] ev;
+  cal_event_t [   EVENTS-1:0] ev;
 
   // ingress, per cycle
-  logic       [      2:0] refused_contract;  // starts refused whole
-  logic       [      2:0] refused_overflow;  // starts refused at admission
-  logic       [      1:0] contract_events;  // discard runs outside a frame
+  logic       [REFUSED_W-1:0] refused_contract;  // starts refused whole
+  logic       [REFUSED_W-1:0] refused_overflow;  // starts refused at admission
+  logic       [   RUNS_W-1:0] contract_events;  // discard runs outside a frame
 
   // ingress, earliest cause of the cycle in segment order
-  logic                   input_valid;
-  cal_cause_e             input_cause;
-  logic       [SEQ_W-1:0] input_place;  // number the next frame admitted after the cause takes
+  logic                       input_valid;
+  cal_cause_e                 input_cause;
+  logic       [    SEQ_W-1:0] input_place;  // number the next frame admitted after the cause takes
 
   modport edt(output ev);
   modport ing(

@@ -2,11 +2,11 @@
 interface cal_stat_if;
   import cal_pkg::*;
 
-  logic       [ 3:0] cnt_sel;
-  logic       [63:0] cnt_value;  // counter cnt_sel, one cycle after it is set
-  logic              sticky_valid;
-  cal_cause_e        sticky_cause;
-  logic              sticky_clear;
+  logic       [$clog2(NUM_COUNTERS)-1:0] cnt_sel;
+  logic       [           COUNTER_W-1:0] cnt_value;  // counter cnt_sel, one cycle after it is set
+  logic                                  sticky_valid;
+  cal_cause_e                            sticky_cause;
+  logic                                  sticky_clear;
 
   modport regs(
       output cnt_sel,

@@ -28,7 +28,7 @@ module cal_ingress_contract
     // EVENTS
     output logic       [REFUSED_W-1:0] refused_contract,
     output logic       [REFUSED_W-1:0] refused_overflow,
-    output logic       [ EVENTS_W-1:0] contract_events,
+    output logic       [   RUNS_W-1:0] contract_events,
     output logic                       input_valid,
     output cal_cause_e                 input_cause,
     output logic       [    SEQ_W-1:0] input_place
@@ -110,7 +110,7 @@ module cal_ingress_contract
   cal_hdr_job_t [   NUM_JOBS-1:0] job_d;
   logic         [  REFUSED_W-1:0] contract_d;
   logic         [  REFUSED_W-1:0] overflow_d;
-  logic         [   EVENTS_W-1:0] events_d;
+  logic         [     RUNS_W-1:0] events_d;
 
   // Refusal or discard run placed at each segment, and the frames admitted ahead of it in the beat
   cal_cause_e   [       SEGS-1:0] seg_cause;

@@ -29,10 +29,6 @@ package cal_ingress_pkg;
   localparam int unsigned ADMIT_W = 2;  // admissions a beat, 0 to 2
   localparam int unsigned DBUF_RESERVE = 1;  // beat kept for an overflow abort marker
 
-  // EVENT COUNT WIDTHS
-  localparam int unsigned REFUSED_W = 3;
-  localparam int unsigned EVENTS_W = 2;
-
   typedef enum logic [1:0] {
     TRACK_IDLE = 2'd0,  // outside a frame, no discard run open
     TRACK_OPEN = 2'd1,  // inside an admitted frame

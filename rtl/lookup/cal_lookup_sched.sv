@@ -13,8 +13,6 @@ module cal_lookup_sched
           cal_epoch_if.sched epoch
 );
 
-  localparam int unsigned PIPES = 2;
-
   // ROUTING
   // The two descriptors of a cycle have consecutive numbers, so they never share a pipe.
   logic      [PIPES-1:0] pipe_valid;

@@ -10,6 +10,13 @@ package cal_pkg;
   localparam int unsigned PORT_W = 2;
   localparam int unsigned CAUSE_W = 4;
 
+  // PIPES AND EVENTS A CYCLE
+  localparam int unsigned PIPES = 2;  // lookup pipes, each with its own ILM replica
+  localparam int unsigned PIPE_COUNT_W = $clog2(PIPES + 1);
+  localparam int unsigned EVENTS = 3;  // frame ends the editor reports
+  localparam int unsigned REFUSED_W = $clog2(SEGS + 1);  // starts refused in a beat
+  localparam int unsigned RUNS_W = 2;  // discard runs in a beat, 0 to 2
+
   // MPLS AND HEADER FIELDS
   localparam int unsigned LABEL_W = 20;
   localparam int unsigned TTL_W = 8;
@@ -47,8 +54,10 @@ package cal_pkg;
   localparam int unsigned CMD_LEVEL_W = 5;
   localparam int unsigned TXN_MAX_ENTRIES = 256;
   localparam int unsigned TXN_COUNT_W = 9;
+  localparam int unsigned TXN_ID_W = 32;
   localparam int unsigned PUNT_BEATS = 128;
   localparam int unsigned NUM_COUNTERS = 16;
+  localparam int unsigned COUNTER_W = 64;
 
   // SEGMENT FORMATS
   typedef struct packed {
