@@ -11,8 +11,8 @@ module cal_ingress_admit
     input logic                    write_now,  // beat presented this cycle
 
     // CREDITS RETURNED
-    input logic [1:0] key_release,
-    input logic [1:0] frame_release, // count, 0 to 2
+    input logic [       PIPES-1:0] key_release,
+    input logic [PIPE_COUNT_W-1:0] frame_release,
 
     // DECISIONS OF THE CURRENT BEAT
     input  logic [ADMIT_W-1:0] admit_count,
@@ -25,7 +25,7 @@ module cal_ingress_admit
   logic [DBUF_LEVEL_W-1:0] free_q;
   logic                    write_prev_q;
   logic [ IN_FLIGHT_W-1:0] in_flight_q;
-  logic [   KEY_CNT_W-1:0] keys_q                                       [2];
+  logic [   KEY_CNT_W-1:0] keys_q                                       [PIPES];
   logic                    parity_q;  // pipe of the next admitted frame
 
   // ROOM ESTIMATE
@@ -51,7 +51,7 @@ module cal_ingress_admit
   assign admit_second_ok     = admit_first_ok && second_in_flight_ok && second_key_ok;
 
   // COUNTERS
-  logic [1:0] admit_pipe;
+  logic [PIPES-1:0] admit_pipe;
 
   always_comb begin
     admit_pipe = '0;
@@ -71,7 +71,7 @@ module cal_ingress_admit
       free_q       <= dbuf_free;
       write_prev_q <= write_now;
       in_flight_q  <= in_flight_q + IN_FLIGHT_W'(admit_count) - IN_FLIGHT_W'(frame_release);
-      for (int p = 0; p < 2; p++) begin
+      for (int p = 0; p < PIPES; p++) begin
         keys_q[p] <= keys_q[p] + KEY_CNT_W'(admit_pipe[p]) - KEY_CNT_W'(key_release[p]);
       end
       parity_q <= parity_q ^ admit_count[0];

@@ -15,8 +15,8 @@ module cal_ingress_desc_queue
     input logic [LABEL_W-1:0] epoch_base,
 
     // DESCRIPTORS
-    output logic      [      1:0] desc_valid,
-    output cal_desc_t [      1:0] desc,
+    output logic      [PIPES-1:0] desc_valid,
+    output cal_desc_t [PIPES-1:0] desc,
     output logic      [SEQ_W-1:0] seq_next
 );
 
@@ -71,14 +71,14 @@ module cal_ingress_desc_queue
   assign lost = list_valid[LIST_LEN-1];
 
   // EMISSION REGISTER AND QUEUE
-  logic [1:0] out_valid_q;
-  cal_parse_t [1:0] out_q;
+  logic [PIPES-1:0] out_valid_q;
+  cal_parse_t [PIPES-1:0] out_q;
   logic [COUNT_W-1:0] count_d;
 
   always_comb begin
     count_d = '0;
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      if (list_valid[i+2]) begin
+      if (list_valid[i+PIPES]) begin
         count_d = COUNT_W'(i + 1);
       end
     end
@@ -89,14 +89,14 @@ module cal_ingress_desc_queue
       out_valid_q <= '0;
       count_q     <= '0;
     end else begin
-      out_valid_q <= list_valid[1:0];
+      out_valid_q <= list_valid[PIPES-1:0];
       count_q     <= count_d;
     end
   end
 
   always_ff @(posedge clk) begin
-    out_q    <= list[1:0];
-    stored_q <= list[QUEUE_DEPTH+1:2];
+    out_q    <= list[PIPES-1:0];
+    stored_q <= list[QUEUE_DEPTH+PIPES-1:PIPES];
   end
 
   // NUMBERING
@@ -119,7 +119,7 @@ module cal_ingress_desc_queue
   // The epoch and base pass straight through so that a descriptor carries the values of the cycle
   // it is presented in, the cycle the boundary is compared against seq_next.
   always_comb begin
-    for (int d = 0; d < 2; d++) begin
+    for (int d = 0; d < PIPES; d++) begin
       desc[d].epoch = epoch_tag;
       desc[d].base  = epoch_base;
       desc[d].cause = out_q[d].cause;

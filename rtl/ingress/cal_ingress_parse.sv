@@ -42,7 +42,7 @@ module cal_ingress_parse
     end
   end
 
-  logic [            1:0]      ntags;
+  logic [TAG_COUNT_W-1:0]      ntags;
   logic                        tag_depth;
   logic                        mpls;
   logic [STACK_BYTES-1:0][7:0] stack;
@@ -50,13 +50,13 @@ module cal_ingress_parse
   always_comb begin
     tag_depth = is_tag[0] && is_tag[1] && is_tag[2];
     if (is_tag[0] && is_tag[1]) begin
-      ntags = 2'd2;
+      ntags = TAG_COUNT_W'(2);
       mpls  = is_mpls[2];
     end else if (is_tag[0]) begin
-      ntags = 2'd1;
+      ntags = TAG_COUNT_W'(1);
       mpls  = is_mpls[1];
     end else begin
-      ntags = 2'd0;
+      ntags = '0;
       mpls  = is_mpls[0];
     end
     for (int b = 0; b < STACK_BYTES; b++) begin
@@ -70,7 +70,7 @@ module cal_ingress_parse
 
   // STAGE REGISTER
   logic                        valid_q;
-  logic [            1:0]      ntags_q;
+  logic [TAG_COUNT_W-1:0]      ntags_q;
   logic                        tag_depth_q;
   logic                        mpls_q;
   logic [STACK_BYTES-1:0][7:0] stack_q;
@@ -93,11 +93,11 @@ module cal_ingress_parse
   end
 
   // STAGE B: LABEL STACK
-  cal_mpls_entry_t [MAX_LABELS-1:0] entry;
-  logic            [MAX_LABELS-1:0] bos_at;
-  logic                             stack_depth;
-  logic            [           1:0] bottom;
-  logic            [           3:0] payload_ver;
+  cal_mpls_entry_t [ MAX_LABELS-1:0] entry;
+  logic            [ MAX_LABELS-1:0] bos_at;
+  logic                              stack_depth;
+  logic            [LABEL_IDX_W-1:0] bottom;
+  logic            [            3:0] payload_ver;
 
   always_comb begin
     for (int i = 0; i < MAX_LABELS; i++) begin
@@ -110,10 +110,10 @@ module cal_ingress_parse
       bos_at[i] = entry[i].bos;
     end
     stack_depth = bos_at == '0;
-    bottom      = 2'd3;
+    bottom      = LABEL_IDX_W'(MAX_LABELS - 1);
     for (int i = MAX_LABELS - 1; i >= 0; i--) begin
       if (bos_at[i]) begin
-        bottom = 2'(i);
+        bottom = LABEL_IDX_W'(i);
       end
     end
     unique case (bottom)

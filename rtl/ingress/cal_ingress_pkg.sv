@@ -15,6 +15,7 @@ package cal_ingress_pkg;
   localparam int unsigned TAIL_BYTES = HDR_BYTES - SEG_BYTES;  // read from the second segment
   localparam int unsigned TAIL_W = $clog2(TAIL_BYTES + 1);
   localparam int unsigned STACK_BYTES = 4 * MAX_LABELS + 1;
+  localparam int unsigned LABEL_IDX_W = $clog2(MAX_LABELS);
   localparam int unsigned BYTE_CNT_W = $clog2(HDR_BYTES + 1);
 
   // HEADER JOBS: the open frame of the last beat, then new frames in segment order
