@@ -17,7 +17,7 @@ module cal_update_commit
     output logic                          tag,
     output logic [LABEL_W-1:0]            epoch_base,
     input  logic [  SEQ_W-1:0]            seq_next,
-    input  logic [        1:0][SEQ_W-1:0] rd_next,
+    input  logic [  PIPES-1:0][SEQ_W-1:0] rd_next,
 
     // RETIRE PASS
     output logic                   retire_start,
@@ -28,11 +28,11 @@ module cal_update_commit
     output logic                   retired,       // no commit waits for its retire pass
 
     // STATUS
-    output logic           [       31:0] open_id,
-    output logic           [       31:0] last_id,
-    output logic           [  SEQ_W-1:0] last_boundary,
-    output cal_txn_state_e               last_state,
-    output logic           [LABEL_W-1:0] base
+    output logic           [TXN_ID_W-1:0] open_id,
+    output logic           [TXN_ID_W-1:0] last_id,
+    output logic           [   SEQ_W-1:0] last_boundary,
+    output cal_txn_state_e                last_state,
+    output logic           [ LABEL_W-1:0] base
 );
 
   typedef enum logic [1:0] {
@@ -44,15 +44,15 @@ module cal_update_commit
 
   commit_state_e state;
   logic [SEQ_W-1:0] boundary;
-  logic [1:0] pipe_passed;
+  logic [PIPES-1:0] pipe_passed;
   logic passed;
-  logic [SEQ_W-1:0] distance[2];
+  logic [SEQ_W-1:0] distance[PIPES];
 
   // BOUNDARY PASSED
   // The comparison is registered and only armed in C_WAIT, so the first
   // result is taken one cycle after the boundary is latched.
   always_comb begin
-    for (int p = 0; p < 2; p++) begin
+    for (int p = 0; p < PIPES; p++) begin
       distance[p] = rd_next[p] - boundary;
     end
   end
@@ -61,13 +61,13 @@ module cal_update_commit
     if (rst) begin
       pipe_passed <= '0;
     end else begin
-      for (int p = 0; p < 2; p++) begin
+      for (int p = 0; p < PIPES; p++) begin
         pipe_passed[p] <= (state == C_WAIT) && !distance[p][SEQ_W-1];
       end
     end
   end
 
-  assign passed = (state == C_WAIT) && (pipe_passed == 2'b11);
+  assign passed = (state == C_WAIT) && (pipe_passed == '1);
 
   // STATE
   always_ff @(posedge clk) begin
@@ -114,7 +114,7 @@ module cal_update_commit
             state <= C_RETIRE;
           end
         end
-        default: begin
+        C_RETIRE: begin
           if (retire_done) begin
             last_state <= TXN_RETIRED;
             state      <= C_IDLE;

@@ -15,7 +15,7 @@ module cal_update_log
     output logic [ILM_IDX_W-1:0] read_index
 );
 
-  localparam int unsigned ROW_W = 64;
+  localparam int unsigned ROW_W = 64;  // register-file macro row
   localparam int unsigned LANES = ROW_W / ILM_IDX_W;
   localparam int unsigned LANE_W = $clog2(LANES);
   localparam int unsigned ROWS = 2 * TXN_MAX_ENTRIES / LANES;

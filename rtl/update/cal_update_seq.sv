@@ -247,7 +247,7 @@ module cal_update_seq
             state <= S_IDLE;
           end
         end
-        default: begin
+        S_ABORT_WAIT: begin
           if (abort_start) begin
             state <= S_ABORT;
           end
