@@ -12,7 +12,7 @@ module cal_exception
 
   localparam int unsigned STAGES = 4;
   localparam int unsigned INC_W = 4;
-  localparam int unsigned CNT_W = 64;
+  localparam int unsigned END_COUNT_W = $clog2(EVENTS + 1);
   localparam int unsigned OUTCOME_DEPTH = 8;
   localparam int unsigned OUTCOME_IDX_W = $clog2(OUTCOME_DEPTH);
   localparam int unsigned OUTCOME_PTR_W = OUTCOME_IDX_W + 1;
@@ -35,9 +35,9 @@ module cal_exception
 
   typedef struct packed {
     frame_end_t [EVENTS-1:0] ev;
-    logic [2:0]              refused_contract;
-    logic [2:0]              refused_overflow;
-    logic [1:0]              contract_events;
+    logic [REFUSED_W-1:0]    refused_contract;
+    logic [REFUSED_W-1:0]    refused_overflow;
+    logic [RUNS_W-1:0]       contract_events;
     logic                    input_valid;
     cal_cause_e              input_cause;
     place_t                  input_place;
@@ -48,64 +48,65 @@ module cal_exception
   typedef logic [OUTCOME_PTR_W-1:0] outcome_ptr_t;
 
   // PUNT QUEUE
-  cal_cause_e   [        SEGS-1:0]            lane_cause;
-  logic         [        SEGS-1:0]            end_valid;
-  logic         [        SEGS-1:0]            end_overflow;
+  cal_cause_e   [        SEGS-1:0]                lane_cause;
+  logic         [        SEGS-1:0]                end_valid;
+  logic         [        SEGS-1:0]                end_overflow;
 
   // EVENT PIPELINE
   // verilator lint_off UNUSEDSIGNAL
   // Only the low bits of a place are compared
-  logic         [       SEQ_W-1:0]            input_place;
+  logic         [       SEQ_W-1:0]                input_place;
   // verilator lint_on UNUSEDSIGNAL
-  event_beat_t                                event_in;
-  event_beat_t                                event_q         [       STAGES];
-  event_beat_t                                event_now;
+  event_beat_t                                    event_in;
+  event_beat_t                                    event_q         [       STAGES];
+  event_beat_t                                    event_now;
 
   // PUNT OUTCOMES
-  outcome_t                                   outcome         [OUTCOME_DEPTH];
-  outcome_ptr_t                               outcome_wr_ptr;
-  outcome_ptr_t                               outcome_rd_ptr;
-  outcome_ptr_t                               outcome_wr_next;
-  outcome_ptr_t                               outcome_rd_next;
-  outcome_ptr_t                               outcome_level;
-  outcome_ptr_t [        SEGS-1:0]            outcome_slot;
-  logic                                       outcome_missing;
+  outcome_t                                       outcome         [OUTCOME_DEPTH];
+  outcome_ptr_t                                   outcome_wr_ptr;
+  outcome_ptr_t                                   outcome_rd_ptr;
+  outcome_ptr_t                                   outcome_wr_next;
+  outcome_ptr_t                                   outcome_rd_next;
+  outcome_ptr_t                                   outcome_level;
+  outcome_ptr_t [        SEGS-1:0]                outcome_slot;
+  // Read only by the bound checker
+  logic                                           outcome_missing;
 
   // ATTRIBUTION
-  cal_cause_e   [      EVENTS-1:0]            event_cause;
-  logic         [      EVENTS-1:0]            event_upstream;
-  logic         [NUM_COUNTERS-1:0]            event_hit       [       EVENTS];
-  logic         [NUM_COUNTERS-1:0][INC_W-1:0] increment;
-  logic         [NUM_COUNTERS-1:0][INC_W-1:0] increment_q;
+  cal_cause_e   [      EVENTS-1:0]                event_cause;
+  logic         [      EVENTS-1:0]                event_upstream;
+  logic         [NUM_COUNTERS-1:0]                event_hit       [       EVENTS];
+  logic         [NUM_COUNTERS-1:0][    INC_W-1:0] increment;
+  logic         [NUM_COUNTERS-1:0][    INC_W-1:0] increment_q;
 
   // FIRST CAUSE OF THE CYCLE
-  place_t                                     ended_q;
-  place_t       [        EVENTS:0]            ended_plus;
-  logic         [             1:0]            ends_now;
-  logic         [      EVENTS-1:0]            event_named;
-  logic                                       edit_valid;
-  cal_cause_e                                 edit_cause;
-  place_t                                     edit_seq;
+  place_t                                         ended_q;
+  place_t       [        EVENTS:0]                ended_plus;
+  logic         [ END_COUNT_W-1:0]                ends_now;
+  logic         [      EVENTS-1:0]                event_named;
+  logic                                           edit_valid;
+  cal_cause_e                                     edit_cause;
+  place_t                                         edit_seq;
 
   // COUNTERS
   // verilator lint_off UNUSEDSIGNAL
   // Read only by the bound checker
-  logic         [NUM_COUNTERS-1:0][CNT_W-1:0] counter;
+  logic         [NUM_COUNTERS-1:0][COUNTER_W-1:0] counter;
   // verilator lint_on UNUSEDSIGNAL
-  logic         [       CNT_W-1:0]            cnt_value_q;
+  logic         [   COUNTER_W-1:0]                cnt_value_q;
 
   // STICKY FIRST CAUSE
-  logic                                       edit_valid_q;
-  cal_cause_e                                 edit_cause_q;
-  place_t                                     edit_seq_q;
-  logic                                       input_valid_q;
-  cal_cause_e                                 input_cause_q;
-  place_t                                     input_place_q;
-  logic                                       pend_valid_q;
-  cal_cause_e                                 pend_cause_q;
-  place_t                                     pend_place_q;
-  logic                                       sticky_valid_q;
-  cal_cause_e                                 sticky_cause_q;
+  logic                                           edit_valid_q;
+  cal_cause_e                                     edit_cause_q;
+  place_t                                         edit_seq_q;
+  logic                                           input_valid_q;
+  cal_cause_e                                     input_cause_q;
+  place_t                                         input_place_q;
+  logic                                           pend_valid_q;
+  cal_cause_e                                     pend_cause_q;
+  place_t                                         pend_place_q;
+  logic                                           sticky_valid_q;
+  cal_cause_e                                     sticky_cause_q;
 
   // PUNT QUEUE
   // The queue registers the lanes after decoding them
@@ -290,7 +291,7 @@ module cal_exception
         edit_cause = event_cause[i];
         edit_seq   = ended_plus[ends_now];
       end
-      ends_now = ends_now + 2'(event_now.ev[i].valid);
+      ends_now = ends_now + END_COUNT_W'(event_now.ev[i].valid);
     end
   end
 
@@ -326,7 +327,7 @@ module cal_exception
   cal_event_counters #(
       .COUNTERS(NUM_COUNTERS),
       .INC_W   (INC_W),
-      .CNT_W   (CNT_W)
+      .CNT_W   (COUNTER_W)
   ) u_counters (
       .clk      (clk),
       .rst      (rst),
