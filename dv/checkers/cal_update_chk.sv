@@ -35,6 +35,16 @@ module cal_update_chk
     input logic [      SEQ_W-1:0] last_boundary,
     input logic                   sweeping,
 
+    // SHADOW ARBITRATION AND LOGS
+    input logic stage_valid,
+    input logic stage_ready,
+    input logic pass_valid,
+    input logic pass_ready,
+    input logic log_write_sel,
+    input logic log_read,
+    input logic log_read_sel,
+    input logic abort_pass,
+
     // REPLICA WRITES
     input logic        wr0_valid,
     input logic        wr1_valid,
@@ -169,6 +179,31 @@ module cal_update_chk
   one_pass :
   assert property (@(posedge clk) disable iff (rst) (retire_start || abort_start) |-> !pass_busy)
   else $error("pass started while another runs");
+
+  // SHADOW ARBITRATION
+  grant_to_requester :
+  assert property (@(posedge clk) disable iff (rst)
+      (!stage_ready || stage_valid) && (!pass_ready || pass_valid))
+  else $error("shadow port granted without a request");
+
+  one_grant :
+  assert property (@(posedge clk) disable iff (rst) !(stage_ready && pass_ready))
+  else $error("stage and pass granted the shadow together");
+
+  pass_request_held :
+  assert property (@(posedge clk) disable iff (rst) pass_valid && !pass_ready |=> pass_valid)
+  else $error("pass request dropped before it was granted");
+
+  // A retire pass reads the committed log while staging writes the open one
+  retire_reads_committed_log :
+  assert property (@(posedge clk) disable iff (rst)
+      log_read && !abort_pass |-> log_read_sel != log_write_sel)
+  else $error("retire pass read the open log");
+
+  logs_apart :
+  assert property (@(posedge clk) disable iff (rst)
+      log_write && log_read |-> log_write_sel != log_read_sel)
+  else $error("a log read and written in the same cycle");
 
   log_within_limit :
   assert property (@(posedge clk) disable iff (rst) open_count <= LIMIT)
