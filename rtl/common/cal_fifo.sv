@@ -1,23 +1,23 @@
 // Show-ahead FIFO in flops.
 module cal_fifo #(
-    parameter  int unsigned DEPTH = 4,
-    parameter  int unsigned WIDTH = 8,
-    localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned DEPTH   = 4,
+    parameter  int unsigned WIDTH   = 8,
+    localparam int unsigned PTR_W   = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    localparam int unsigned LEVEL_W = $clog2(DEPTH + 1)
 ) (
-    input  logic                       clk,
-    input  logic                       rst,
-    input  logic                       push,
-    input  logic [          WIDTH-1:0] push_data,
-    output logic                       full,
-    input  logic                       pop,
-    output logic [          WIDTH-1:0] pop_data,
-    output logic                       empty,
-    output logic [$clog2(DEPTH+1)-1:0] level,
-    output logic [          PTR_W-1:0] wr_ptr,     // place the next push takes
-    output logic [          PTR_W-1:0] rd_ptr      // place of the head entry
+    input  logic               clk,
+    input  logic               rst,
+    input  logic               push,
+    input  logic [  WIDTH-1:0] push_data,
+    output logic               full,
+    input  logic               pop,
+    output logic [  WIDTH-1:0] pop_data,
+    output logic               empty,
+    output logic [LEVEL_W-1:0] level,
+    output logic [  PTR_W-1:0] wr_ptr,     // place the next push takes
+    output logic [  PTR_W-1:0] rd_ptr      // place of the head entry
 );
 
-  localparam int unsigned LEVEL_W = $clog2(DEPTH + 1);
   localparam logic [PTR_W-1:0] LAST = PTR_W'(DEPTH - 1);
 
   logic [WIDTH-1:0] store[DEPTH];
