@@ -1,6 +1,7 @@
 // Assertions on the ingress handshakes, credits and descriptor numbering.
 module cal_ingress_chk
   import cal_pkg::*;
+  import cal_ingress_pkg::*;
 (
     input logic clk,
     input logic rst,
@@ -11,29 +12,29 @@ module cal_ingress_chk
     input logic      [DBUF_LEVEL_W-1:0] free,
 
     // DESCRIPTORS AND CREDITS
-    input logic      [      1:0] desc_valid,
-    input cal_desc_t [      1:0] desc,
-    input logic      [      1:0] key_release,
-    input logic      [      1:0] frame_release,
-    input logic                  epoch_tag,
-    input logic      [SEQ_W-1:0] seq_next,
+    input logic      [       PIPES-1:0] desc_valid,
+    input cal_desc_t [       PIPES-1:0] desc,
+    input logic      [       PIPES-1:0] key_release,
+    input logic      [PIPE_COUNT_W-1:0] frame_release,
+    input logic                         epoch_tag,
+    input logic      [       SEQ_W-1:0] seq_next,
 
     // EVENTS
-    input logic       [      2:0] refused_contract,
-    input logic       [      2:0] refused_overflow,
-    input logic       [      1:0] contract_events,
-    input logic                   input_valid,
-    input cal_cause_e             input_cause,
-    input logic       [SEQ_W-1:0] input_place,
+    input logic       [REFUSED_W-1:0] refused_contract,
+    input logic       [REFUSED_W-1:0] refused_overflow,
+    input logic       [   RUNS_W-1:0] contract_events,
+    input logic                       input_valid,
+    input cal_cause_e                 input_cause,
+    input logic       [    SEQ_W-1:0] input_place,
 
     // INTERNAL STATE
-    input logic [IN_FLIGHT_W-1:0] in_flight,
-    input logic [            5:0] keys0,
-    input logic [            5:0] keys1,
-    input logic [            1:0] queue_count,
-    input logic                   queue_lost,
-    input logic                   pend,
-    input logic [            1:0] mode
+    input logic       [IN_FLIGHT_W-1:0] in_flight,
+    input logic       [  KEY_CNT_W-1:0] keys0,
+    input logic       [  KEY_CNT_W-1:0] keys1,
+    input logic       [            1:0] queue_count,
+    input logic                         queue_lost,
+    input logic                         pend,
+    input cal_track_e                   mode
 );
 
   localparam int unsigned COUNT_W = 40;
@@ -96,7 +97,7 @@ module cal_ingress_chk
   logic [COUNT_W-1:0] closed_q;
   logic [COUNT_W-1:0] emitted_q;
   logic [COUNT_W-1:0] released_q;
-  logic [COUNT_W-1:0] keys_q        [2];
+  logic [COUNT_W-1:0] keys_q        [PIPES];
   logic [        1:0] emitted_now;
   logic [        2:0] since_reset_q;
 
@@ -121,7 +122,7 @@ module cal_ingress_chk
       closed_q   <= closed_q + COUNT_W'(closes_written);
       emitted_q  <= emitted_q + COUNT_W'(emitted_now);
       released_q <= released_q + COUNT_W'(frame_release);
-      for (int p = 0; p < 2; p++) begin
+      for (int p = 0; p < PIPES; p++) begin
         keys_q[p] <= keys_q[p] + COUNT_W'(admitted_pipe[p]) - COUNT_W'(key_release[p]);
       end
     end
@@ -174,7 +175,7 @@ module cal_ingress_chk
                    admitted_q - released_q <= COUNT_W'(MAX_IN_FLIGHT));
   a_key_limit :
   assert property (@(posedge clk) disable iff (rst)
-                   keys0 <= 6'(KEY_FIFO_DEPTH) && keys1 <= 6'(KEY_FIFO_DEPTH));
+                   keys0 <= KEY_CNT_W'(KEY_FIFO_DEPTH) && keys1 <= KEY_CNT_W'(KEY_FIFO_DEPTH));
   a_key_outside :
   assert property (@(posedge clk) disable iff (rst)
                    keys_q[0] <= COUNT_W'(KEY_FIFO_DEPTH) && keys_q[1] <= COUNT_W'(KEY_FIFO_DEPTH));
@@ -219,7 +220,7 @@ module cal_ingress_chk
   assert property (@(posedge clk) disable iff (rst)
                    refused_contract <= 3'd4 && refused_overflow <= 3'd2 && contract_events <= 2'd2);
   a_pend_only_open :
-  assert property (@(posedge clk) disable iff (rst) pend |-> mode == 2'd1);
+  assert property (@(posedge clk) disable iff (rst) pend |-> mode == TRACK_OPEN);
 
   // COVER
   c_three_resolved :
