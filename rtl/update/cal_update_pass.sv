@@ -107,7 +107,7 @@ module cal_update_pass
             state <= P_DONE;
           end
         end
-        default: begin
+        P_DONE: begin
           state <= P_IDLE;
         end
       endcase

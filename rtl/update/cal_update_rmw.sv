@@ -270,7 +270,7 @@ module cal_update_rmw
         R_MODIFY: begin
           state <= R_WRITE;
         end
-        default: begin
+        R_WRITE: begin
           if (finish) begin
             state <= R_IDLE;
           end
