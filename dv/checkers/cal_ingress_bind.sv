@@ -20,7 +20,7 @@ bind cal_ingress cal_ingress_chk u_chk (
     .in_flight       (u_admit.in_flight_q),
     .keys0           (u_admit.keys_q[0]),
     .keys1           (u_admit.keys_q[1]),
-    .queue_count     (u_queue.count_q),
+    .queue_stored    (u_queue.count_q),
     .queue_lost      (u_queue.lost),
     .pend            (u_contract.pend_q),
     .mode            (u_contract.mode_q)

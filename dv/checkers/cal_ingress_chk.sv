@@ -31,7 +31,7 @@ module cal_ingress_chk
     input logic       [IN_FLIGHT_W-1:0] in_flight,
     input logic       [  KEY_CNT_W-1:0] keys0,
     input logic       [  KEY_CNT_W-1:0] keys1,
-    input logic       [            1:0] queue_count,
+    input logic                         queue_stored,
     input logic                         queue_lost,
     input logic                         pend,
     input cal_track_e                   mode
@@ -160,7 +160,7 @@ module cal_ingress_chk
       closed_q, RESOLVE_LATENCY
   ) <= emitted_q);
   a_queue_bound :
-  assert property (@(posedge clk) disable iff (rst) queue_count <= 2'd1 && !queue_lost);
+  assert property (@(posedge clk) disable iff (rst) !queue_lost);
 
   // CREDITS
   a_frame_release_count :
@@ -224,7 +224,7 @@ module cal_ingress_chk
 
   // COVER
   c_three_resolved :
-  cover property (@(posedge clk) disable iff (rst) queue_count == 2'd1);
+  cover property (@(posedge clk) disable iff (rst) queue_stored);
   c_input_after_admission :
   cover property (@(posedge clk) disable iff (rst) input_valid && place_into_beat != '0);
   c_two_desc :

@@ -21,7 +21,7 @@ module cal_ingress_desc_queue
 );
 
   // At most one resolution a beat exceeds the two emitted, so one stored entry is the worst case.
-  localparam int unsigned QUEUE_DEPTH = 2;
+  localparam int unsigned QUEUE_DEPTH = 1;
   localparam int unsigned LIST_LEN = QUEUE_DEPTH + NUM_JOBS;
   localparam int unsigned COUNT_W = $clog2(QUEUE_DEPTH + 1);
 
