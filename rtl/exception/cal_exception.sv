@@ -199,10 +199,10 @@ module cal_exception
 
     for (int i = 0; i < EVENTS; i++) begin
       frame_end_t ev;
-      outcome_t   fit;
+      outcome_t   punt_outcome;
 
       ev                = event_now.ev[i];
-      fit               = outcome[ptr[OUTCOME_IDX_W-1:0]];
+      punt_outcome      = outcome[ptr[OUTCOME_IDX_W-1:0]];
       event_cause[i]    = CAUSE_NONE;
       event_upstream[i] = 1'b0;
 
@@ -221,7 +221,7 @@ module cal_exception
           event_upstream[i] = ev.mac_error;
         end else if (ev.mac_error) begin
           event_cause[i] = CAUSE_MAC_ERROR;
-        end else if (ev.action == ACT_PUNT && fit.overflow) begin
+        end else if (ev.action == ACT_PUNT && punt_outcome.overflow) begin
           event_cause[i] = CAUSE_PUNT_OVERFLOW;
         end else begin
           event_cause[i] = ev.cause;
@@ -347,10 +347,10 @@ module cal_exception
   place_t     [1:0] ended_gap;  // frames ended minus the pending and the new place
   logic             pend_live;
   logic             edit_first;
-  logic             cand_valid;
-  cal_cause_e       cand_cause;
-  place_t           cand_place;
-  logic             cand_reached;
+  logic             candidate_valid;
+  cal_cause_e       candidate_cause;
+  place_t           candidate_place;
+  logic             candidate_reached;
   logic             edit_before;
   logic             take_input;
   logic             armed;
@@ -363,13 +363,13 @@ module cal_exception
 
   // A clear drops the pending cause, which was named before it
   assign pend_live = pend_valid_q && !stat.sticky_clear;
-  assign cand_valid = pend_live || input_valid_q;
-  assign cand_cause = pend_live ? pend_cause_q : input_cause_q;
-  assign cand_place = pend_live ? pend_place_q : input_place_q;
-  assign cand_reached = pend_live ? !ended_gap[0][PLACE_W-1] : !ended_gap[1][PLACE_W-1];
+  assign candidate_valid = pend_live || input_valid_q;
+  assign candidate_cause = pend_live ? pend_cause_q : input_cause_q;
+  assign candidate_place = pend_live ? pend_place_q : input_place_q;
+  assign candidate_reached = pend_live ? !ended_gap[0][PLACE_W-1] : !ended_gap[1][PLACE_W-1];
   assign edit_before = pend_live ? edit_gap[0][PLACE_W-1] : edit_gap[1][PLACE_W-1];
-  assign edit_first = edit_valid_q && (!cand_valid || edit_before);
-  assign take_input = cand_valid && cand_reached && !edit_first;
+  assign edit_first = edit_valid_q && (!candidate_valid || edit_before);
+  assign take_input = candidate_valid && candidate_reached && !edit_first;
 
   // A clear and a new cause in the same cycle leave the new cause held, so none is missed.
   assign armed = stat.sticky_clear || !sticky_valid_q;
@@ -381,7 +381,7 @@ module cal_exception
       sticky_cause_q <= CAUSE_NONE;
     end else if (sticky_take) begin
       sticky_valid_q <= 1'b1;
-      sticky_cause_q <= edit_first ? edit_cause_q : cand_cause;
+      sticky_cause_q <= edit_first ? edit_cause_q : candidate_cause;
     end else if (stat.sticky_clear) begin
       sticky_valid_q <= 1'b0;
       sticky_cause_q <= CAUSE_NONE;
@@ -394,9 +394,9 @@ module cal_exception
       pend_cause_q <= CAUSE_NONE;
       pend_place_q <= '0;
     end else if (armed) begin
-      pend_valid_q <= cand_valid && !edit_first && !cand_reached;
-      pend_cause_q <= cand_cause;
-      pend_place_q <= cand_place;
+      pend_valid_q <= candidate_valid && !edit_first && !candidate_reached;
+      pend_cause_q <= candidate_cause;
+      pend_place_q <= candidate_place;
     end
   end
 
