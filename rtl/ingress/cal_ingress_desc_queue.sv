@@ -20,7 +20,7 @@ module cal_ingress_desc_queue
     output logic      [SEQ_W-1:0] seq_next
 );
 
-  // At most one resolution a beat exceeds the two emitted, so one stored entry is the worst case.
+  // A beat that resolves three frames leaves none pending, so one stored entry is the worst case.
   localparam int unsigned QUEUE_DEPTH = 1;
   localparam int unsigned LIST_LEN = QUEUE_DEPTH + NUM_JOBS;
   localparam int unsigned COUNT_W = $clog2(QUEUE_DEPTH + 1);
