@@ -107,7 +107,7 @@ module cal_update_pass
             state <= P_DONE;
           end
         end
-        P_DONE: begin
+        default: begin
           state <= P_IDLE;
         end
       endcase

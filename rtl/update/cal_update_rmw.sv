@@ -270,7 +270,7 @@ module cal_update_rmw
         R_MODIFY: begin
           state <= R_WRITE;
         end
-        R_WRITE: begin
+        default: begin
           if (finish) begin
             state <= R_IDLE;
           end
