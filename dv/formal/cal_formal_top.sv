@@ -40,7 +40,6 @@ module cal_formal_top
     input logic [                    7:0] watch_push
 );
 
-  localparam int unsigned PIPES = 2;
   localparam int unsigned INDEX_W = $clog2(ILM_ENTRIES);
   localparam int unsigned NIBBLE_W = $clog2(CTRL_PER_WORD);
   localparam int unsigned CREDIT_W = $clog2(KEY_FIFO_DEPTH + 1);
