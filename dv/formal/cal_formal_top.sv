@@ -1029,7 +1029,7 @@ module cal_formal_top
             g_engine.u_engine.u_fifo.read_ptr + CMD_PTR_W'(queued));
         if (watch_queued) begin
           fifo_watch_stored :
-          assert (g_engine.u_engine.u_fifo.store[watch_slot] == watch_cmd &&
+          assert (g_engine.u_engine.u_fifo.u_fifo.store[watch_slot] == watch_cmd &&
               g_engine.u_engine.u_fifo.poison[watch_slot] == watch_marked);
         end
       end
