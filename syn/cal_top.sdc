@@ -2,10 +2,17 @@
 set clock_period 1876
 create_clock -name clk -period $clock_period [get_ports clk]
 
+# Port delays are given against a virtual copy of the clock. Our neighbours
+# take their clock from the same balanced tree, so their registers switch
+# when ours do, not when the edge enters the clk pin. Layout gives the virtual
+# clock the arrival at our registers as source latency once the tree is built,
+# and before that both clocks are ideal and the same.
+create_clock -name clk_io -period $clock_period
+
 # Setup uncertainty covers jitter and the margin that layout loses against
 # the synthesis estimate. Skew is left to the propagated clock after the tree.
-set_clock_uncertainty -setup [expr {0.05 * $clock_period}] [get_clocks clk]
-set_clock_uncertainty -hold 20 [get_clocks clk]
+set_clock_uncertainty -setup [expr {0.05 * $clock_period}] [get_clocks {clk clk_io}]
+set_clock_uncertainty -hold 20 [get_clocks {clk clk_io}]
 
 # PORT BUDGET
 # The receive MACs, the traffic manager and the AXI interconnect launch every
@@ -23,10 +30,10 @@ set output_min -10
 set data_inputs [all_inputs -no_clocks]
 set data_outputs [all_outputs]
 
-set_input_delay -max $input_max -clock clk $data_inputs
-set_input_delay -min $input_min -clock clk $data_inputs
-set_output_delay -max $output_max -clock clk $data_outputs
-set_output_delay -min $output_min -clock clk $data_outputs
+set_input_delay -max $input_max -clock clk_io $data_inputs
+set_input_delay -min $input_min -clock clk_io $data_inputs
+set_output_delay -max $output_max -clock clk_io $data_outputs
+set_output_delay -min $output_min -clock clk_io $data_outputs
 
 # PORT ELECTRICALS
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
