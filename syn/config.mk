@@ -1,0 +1,41 @@
+# DESIGN
+export PLATFORM = asap7
+export DESIGN_NAME = cal_top
+export DESIGN_NICKNAME = cal_top
+export FLOW_VARIANT = base
+
+# The layout takes the synthesized netlist at 4,096 ILM entries, and the
+# flow's own synthesis step only copies it.
+export SYNTH_NETLIST_FILES ?= $(abspath $(DESIGN_DIR)/../build)/synth/top_4096/netlist.v
+export SDC_FILE = $(abspath $(DESIGN_DIR))/cal_top.sdc
+export WORK_HOME ?= $(abspath $(DESIGN_DIR)/../build)/pnr
+
+# MACROS
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef \
+  $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(LIB_DIR)/fakeram7_2048x39.lib \
+  $(LIB_DIR)/fakeregfile_128x64.lib
+export GDS_ALLOW_EMPTY = fake.*
+# The register-file macros carry 210 pins on one long edge, all on M4. With
+# a halo of 2 um on every side the router left thousands of spacing faults
+# at those edges, so the macros keep 6 um from each other sideways.
+export MACRO_PLACE_HALO = 6 2
+
+# CORNERS
+# The macro libraries have one corner only, so both corners read the same
+# macro timing.
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
+
+# REPORTS
+# Unrouted nets, and the worst paths of each corner, for the summary of the run
+export POST_DETAIL_ROUTE_TCL = $(abspath $(DESIGN_DIR))/pnr_unrouted.tcl
+export POST_FINAL_REPORT_TCL = $(abspath $(DESIGN_DIR))/pnr_corners.tcl
