@@ -1,5 +1,6 @@
 include tools/tools.mk
 include tools/synth.mk
+include tools/pnr.mk
 include dv/coverage/coverage.mk
 include dv/formal/formal.mk
 
