@@ -36,6 +36,8 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
 # REPORTS
-# Unrouted nets, and the worst paths of each corner, for the summary of the run
+# Unrouted nets, and the worst paths of each corner after global routing and
+# at the end, for the summary of the run
+export POST_GLOBAL_ROUTE_TCL = $(abspath $(DESIGN_DIR))/pnr_corners_grt.tcl
 export POST_DETAIL_ROUTE_TCL = $(abspath $(DESIGN_DIR))/pnr_unrouted.tcl
 export POST_FINAL_REPORT_TCL = $(abspath $(DESIGN_DIR))/pnr_corners.tcl

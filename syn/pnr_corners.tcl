@@ -1,9 +1,13 @@
 # PATHS OF EACH CORNER
 # The flow's own reports give the worst slack over all corners together, so
-# the worst setup and hold paths of each corner are written here.
+# the worst setup and hold paths of each corner are written here, after
+# global routing (5) and again at the end (6).
+if {![info exists ::pnr_corner_stage]} {
+  set ::pnr_corner_stage 6
+}
 foreach corner $::env(CORNERS) {
   foreach delay {max min} {
-    set path_report $::env(REPORTS_DIR)/6_corner_${corner}_${delay}.rpt
+    set path_report $::env(REPORTS_DIR)/${::pnr_corner_stage}_corner_${corner}_${delay}.rpt
     set channel [open $path_report w]
     puts $channel "corner $corner path_delay $delay"
     close $channel

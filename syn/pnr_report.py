@@ -16,7 +16,8 @@ SLACK_LINE = re.compile(r"^\s*(-?\d+(?:\.\d+)?)\s+slack \((MET|VIOLATED)\)\s*$")
 CORNER_LINE = re.compile(r"^Corner:\s*(\S+)\s*$")
 HEADER_LINE = re.compile(r"^corner (\S+) path_delay (max|min)$")
 DRC_LINE = re.compile(r"^\s*violation type:", re.IGNORECASE)
-UNROUTED_COUNT = re.compile(r"^unrouted nets (\d+)$")
+ROUTED_LINE = re.compile(r"^design routed ([01])$")
+UNROUTED_COUNT = re.compile(r"^unrouted nets (over )?(\d+)$")
 UNROUTED_NET = re.compile(r"^unrouted \S+$")
 
 
@@ -80,20 +81,23 @@ def drc_count(path):
 
 
 def unrouted_count(path):
-    """Count of unrouted nets, from the list that the route hook wrote."""
+    """Unrouted nets as the router's check names them, and whether it found more."""
     if not path.is_file():
         raise ReportError(f"missing report {path}")
     lines = path.read_text().splitlines()
-    found = UNROUTED_COUNT.match(lines[0]) if lines else None
-    if not found:
-        raise ReportError(f"{path}: no count line")
-    for number, line in enumerate(lines[1:], start=2):
+    routed = ROUTED_LINE.match(lines[0]) if lines else None
+    found = UNROUTED_COUNT.match(lines[1]) if len(lines) > 1 else None
+    if not routed or not found:
+        raise ReportError(f"{path}: no verdict and count lines")
+    for number, line in enumerate(lines[2:], start=3):
         if not UNROUTED_NET.match(line):
             raise ReportError(f"{path}:{number}: unparsed line: {line.strip()}")
-    count = int(found.group(1))
-    if count != len(lines) - 1:
-        raise ReportError(f"{path}: count {count}, {len(lines) - 1} nets listed")
-    return count
+    count = int(found.group(2))
+    if count != len(lines) - 2:
+        raise ReportError(f"{path}: count {count}, {len(lines) - 2} nets listed")
+    if (routed.group(1) == "1") != (count == 0):
+        raise ReportError(f"{path}: verdict {routed.group(1)} with {count} unrouted nets")
+    return count, bool(found.group(1))
 
 
 def summarize(work):
@@ -115,55 +119,61 @@ def summarize(work):
     except ReportError as error:
         errors.append(str(error))
     try:
-        summary["unrouted"] = unrouted_count(reports / "5_route_unrouted.rpt")
+        summary["unrouted"], summary["unrouted_more"] = unrouted_count(
+            reports / "5_route_unrouted.rpt")
     except ReportError as error:
         errors.append(str(error))
 
     # FINAL DESIGN
-    final_path = logs / "6_report.json"
-    try:
-        netlist = results / "6_final.v"
-        if not netlist.is_file():
-            raise ReportError(f"missing routed netlist {netlist}")
-        final = read_json(final_path)
-        for name, key in (
-            ("cells", "finish__design__instance__count"),
-            ("stdcells", "finish__design__instance__count__stdcell"),
-            ("area", "finish__design__instance__area"),
-            ("stdcell_area", "finish__design__instance__area__stdcell"),
-            ("macros", "finish__design__instance__count__macros"),
-            ("die_area", "finish__design__die__area"),
-            ("utilization", "finish__design__instance__utilization"),
-        ):
-            summary[name] = metric(final, final_path, key)
-    except ReportError as error:
-        errors.append(str(error))
-        final = None
+    # Where the flow stopped before its end, the figures after global routing
+    # are printed too, and the missing final reports still fail the summary.
+    netlist = results / "6_final.v"
+    if not netlist.is_file():
+        errors.append(f"missing routed netlist {netlist}")
+    stages = (("6", "end of the flow", logs / "6_report.json", "finish"),
+              ("5", "global routing", logs / "5_1_grt.json", "globalroute"))
+    for stage, label, metrics_path, prefix in stages:
+        try:
+            figures = read_stage(reports, stage, metrics_path, prefix)
+        except ReportError as error:
+            errors.append(str(error))
+            continue
+        summary.update(figures)
+        summary["stage"] = label
+        break
+    return summary, errors
 
-    # TIMING OF EACH CORNER
+
+def read_stage(reports, stage, metrics_path, prefix):
+    """Cells, area and the worst slack of each corner at one stage."""
+    metrics = read_json(metrics_path)
+    figures = {}
+    for name, key in (
+        ("cells", "design__instance__count"),
+        ("stdcells", "design__instance__count__stdcell"),
+        ("area", "design__instance__area"),
+        ("stdcell_area", "design__instance__area__stdcell"),
+        ("macros", "design__instance__count__macros"),
+        ("die_area", "design__die__area"),
+        ("utilization", "design__instance__utilization"),
+    ):
+        figures[name] = metric(metrics, metrics_path, f"{prefix}__{key}")
+
     slacks = {}
     for corner in CORNERS:
         for delay in ("max", "min"):
-            try:
-                path = reports / f"6_corner_{corner}_{delay}.rpt"
-                slacks[corner, delay] = corner_slack(path, corner, delay)
-            except ReportError as error:
-                errors.append(str(error))
-    summary["slacks"] = slacks
+            path = reports / f"{stage}_corner_{corner}_{delay}.rpt"
+            slacks[corner, delay] = corner_slack(path, corner, delay)
+    figures["slacks"] = slacks
 
     # The flow's worst slack over both corners must match the worst corner
-    if final is not None and len(slacks) == 2 * len(CORNERS):
-        for delay, side in (("max", "setup"), ("min", "hold")):
-            try:
-                overall = metric(final, final_path, f"finish__timing__{side}__ws")
-            except ReportError as error:
-                errors.append(str(error))
-                continue
-            worst = min(slacks[corner, delay] for corner in CORNERS)
-            if abs(overall - worst) > 0.01 + 1e-3 * abs(worst):
-                errors.append(
-                    f"{side} slack {overall} in {final_path} differs from the worst corner's {worst}")
-    return summary, errors
+    for delay, side in (("max", "setup"), ("min", "hold")):
+        overall = metric(metrics, metrics_path, f"{prefix}__timing__{side}__ws")
+        worst = min(slacks[corner, delay] for corner in CORNERS)
+        if abs(overall - worst) > 0.01 + 1e-3 * abs(worst):
+            raise ReportError(
+                f"{side} slack {overall} in {metrics_path} differs from the worst corner's {worst}")
+    return figures
 
 
 def main():
@@ -175,7 +185,8 @@ def main():
 
     summary, errors = summarize(args.work)
 
-    if "cells" in summary:
+    if "stage" in summary:
+        print(f"pnr: figures at the {summary['stage']}")
         print(f"pnr: {summary['cells']} cells ({summary['stdcells']} standard cells, "
               f"{summary['macros']} macros)")
         print(f"pnr: cell area {summary['area']:.1f} um2 (standard cells "
@@ -183,20 +194,22 @@ def main():
               f"utilization {100 * summary['utilization']:.1f}%")
     for corner in CORNERS:
         for delay, side in (("max", "setup"), ("min", "hold")):
-            if (corner, delay) in summary["slacks"]:
+            if (corner, delay) in summary.get("slacks", {}):
                 print(f"pnr: corner {corner} worst {side} slack "
                       f"{summary['slacks'][corner, delay]:+.2f} ps")
     if "unrouted" in summary:
-        print(f"pnr: {summary['unrouted']} unrouted nets")
+        more = "over " if summary["unrouted_more"] else ""
+        print(f"pnr: {more}{summary['unrouted']} unrouted nets")
     if "drc" in summary:
         print(f"pnr: {summary['drc']} router DRC violations")
 
     missed = []
     if summary.get("unrouted", 0) != 0:
-        missed.append(f"{summary['unrouted']} unrouted nets")
+        more = "over " if summary["unrouted_more"] else ""
+        missed.append(f"{more}{summary['unrouted']} unrouted nets")
     if summary.get("drc", 0) != 0:
         missed.append(f"{summary['drc']} router DRC violations")
-    for (corner, delay), slack in sorted(summary["slacks"].items()):
+    for (corner, delay), slack in sorted(summary.get("slacks", {}).items()):
         if slack < 0:
             side = "setup" if delay == "max" else "hold"
             missed.append(f"{side} slack {slack:+.2f} ps at {corner}")

@@ -1,19 +1,24 @@
 # UNROUTED NETS
-# The flow stops on an unrouted net without naming it or counting them, so
-# every signal net with two or more pins and no wire is listed here first.
+# The flow stops on an unrouted net without counting them, so the router's
+# own check is run here first and the nets that it names are listed.
 set unrouted_report $::env(REPORTS_DIR)/5_route_unrouted.rpt
+set routed [tee -variable routed_detail -quiet {design_is_routed -verbose}]
 set unrouted {}
-foreach net [[ord::get_db_block] getNets] {
-  if {[$net getSigType] in {POWER GROUND} || [$net isSpecial]} {
-    continue
-  }
-  set pin_count [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
-  if {$pin_count >= 2 && [$net getWire] eq "NULL"} {
-    lappend unrouted [$net getName]
+set over_limit 0
+foreach line [split $routed_detail "\n"] {
+  if {[regexp {ODB-0232\] Net (\S+) is not routed} $line -> name]} {
+    lappend unrouted $name
+  } elseif {[string match "*ODB-0232*message limit*" $line]} {
+    set over_limit 1
   }
 }
 set channel [open $unrouted_report w]
-puts $channel "unrouted nets [llength $unrouted]"
+puts $channel "design routed $routed"
+if {$over_limit} {
+  puts $channel "unrouted nets over [llength $unrouted]"
+} else {
+  puts $channel "unrouted nets [llength $unrouted]"
+}
 foreach name $unrouted {
   puts $channel "unrouted $name"
 }
