@@ -100,11 +100,11 @@ def unrouted_count(path):
     return count, bool(found.group(1))
 
 
-def summarize(work):
+def summarize(work, design):
     """Figures of the run, and the reasons that any of them is missing."""
-    logs = work / "logs" / PLATFORM / DESIGN / VARIANT
-    reports = work / "reports" / PLATFORM / DESIGN / VARIANT
-    results = work / "results" / PLATFORM / DESIGN / VARIANT
+    logs = work / "logs" / PLATFORM / design / VARIANT
+    reports = work / "reports" / PLATFORM / design / VARIANT
+    results = work / "results" / PLATFORM / design / VARIANT
     summary = {}
     errors = []
 
@@ -179,11 +179,12 @@ def read_stage(reports, stage, metrics_path, prefix):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("work", type=Path, help="WORK_HOME of the run")
+    parser.add_argument("--design", default=DESIGN, help="DESIGN_NICKNAME of the run")
     parser.add_argument("--require-met", action="store_true",
                         help="fail unless every net is routed with no violation and no negative slack")
     args = parser.parse_args()
 
-    summary, errors = summarize(args.work)
+    summary, errors = summarize(args.work, args.design)
 
     if "stage" in summary:
         print(f"pnr: figures at the {summary['stage']}")
