@@ -12,16 +12,17 @@ PNR_REPORT := $(PYTHON) syn/pnr_report.py
 # Half the machine, because it is shared
 PNR_CORES ?= $(shell n=$$(nproc 2>/dev/null || echo 2); echo $$(( n > 1 ? n / 2 : 1 )))
 
-PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+# $(call pnr_flow,WORK_HOME,NETLIST) runs the stock flow of the config
+pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
-  WORK_HOME=$(abspath $(PNR_OUT)) \
-  SYNTH_NETLIST_FILES=$(abspath $(PNR_NETLIST)) \
+  WORK_HOME=$(abspath $(1)) \
+  SYNTH_NETLIST_FILES=$(abspath $(2)) \
   OPENROAD_EXE=$(shell command -v $(ROUTER)) \
   YOSYS_EXE=$(shell command -v $(FLOW_YOSYS)) \
   NUM_CORES=$(PNR_CORES) \
   PRE_CTS_TCL=$(abspath tools/pnr_clocks.tcl)
 
-.PHONY: pnr pnr-layout pnr-report
+.PHONY: pnr pnr-layout pnr-report pnr-units
 
 pnr: synth-top-$(PNR_SIZE)
 	@start=$$(date +%s); \
@@ -38,9 +39,43 @@ pnr-layout:
 	@rm -rf $(PNR_OUT)
 	@mkdir -p $(PNR_OUT)
 	@echo "pnr: $(ROUTER) on $(PNR_NETLIST) with $(PNR_CORES) threads, log in $(PNR_OUT)/flow.log"
-	@$(PNR_FLOW) finish >$(PNR_OUT)/flow.log 2>&1 \
+	@$(call pnr_flow,$(PNR_OUT),$(PNR_NETLIST)) finish >$(PNR_OUT)/flow.log 2>&1 \
 	  || { tail -n 40 $(PNR_OUT)/flow.log; echo "pnr: flow failed (see $(PNR_OUT)/flow.log)"; exit 1; }
 
 # Summary of the last run, without running it again
 pnr-report:
 	@$(PNR_REPORT) $(PNR_OUT)
+
+# UNIT BY UNIT
+# The same config and SDC on each unit's own netlist at 4,096 entries, for
+# when the whole block does not close. Each unit has a folder of its own.
+PNR_UNITS := ingress lookup update editor exception regs
+PNR_UNIT_TOPS := cal_ingress cal_dbuf cal_lookup_sched cal_ilm_replica cal_update_engine \
+  cal_editor cal_exception cal_regs
+PNR_UNIT_OUT := $(BUILD)/pnr-units
+PNR_UNIT_RUNS := $(addprefix pnr-unit-,$(PNR_UNIT_TOPS))
+.PHONY: pnr-units-synth $(PNR_UNIT_RUNS)
+
+pnr_unit_netlist = $(firstword $(wildcard $(SYNTH_OUT)/$(1)_$(PNR_SIZE)/netlist.v) $(SYNTH_OUT)/$(1)/netlist.v)
+
+pnr-units-synth:
+	@for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory synth-unit UNIT=$$unit SYNTH_UNIT_SIZE=$(PNR_SIZE) || exit 1; \
+	done
+
+pnr-units: pnr-units-synth
+	@status=0; \
+	for top in $(PNR_UNIT_TOPS); do \
+	  $(MAKE) --no-print-directory pnr-unit-$$top || status=1; \
+	done; \
+	exit $$status
+
+$(PNR_UNIT_RUNS): pnr-unit-%:
+	@test -f $(call pnr_unit_netlist,$*) || { echo "pnr: no netlist for $*"; exit 1; }
+	@rm -rf $(PNR_UNIT_OUT)/$*
+	@mkdir -p $(PNR_UNIT_OUT)/$*
+	@echo "pnr: $(ROUTER) on $*, log in $(PNR_UNIT_OUT)/$*/flow.log"
+	@$(call pnr_flow,$(PNR_UNIT_OUT)/$*,$(call pnr_unit_netlist,$*)) DESIGN_NAME=$* DESIGN_NICKNAME=$* \
+	  finish >$(PNR_UNIT_OUT)/$*/flow.log 2>&1 \
+	  || { tail -n 5 $(PNR_UNIT_OUT)/$*/flow.log; echo "pnr: flow failed on $*"; }
+	@$(PNR_REPORT) --design $* --require-met $(PNR_UNIT_OUT)/$*
