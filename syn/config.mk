@@ -35,6 +35,15 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
+# Units laid out alone whose tall macros or 2,600 ports do not fit the die
+# that the block's utilization gives them
+ifeq ($(DESIGN_NAME),cal_update_engine)
+export CORE_UTILIZATION = 15
+endif
+ifeq ($(DESIGN_NAME),cal_ingress)
+export CORE_UTILIZATION = 30
+endif
+
 # REPORTS
 # Unrouted nets, and the worst paths of each corner after global routing and
 # at the end, for the summary of the run
