@@ -19,6 +19,7 @@ DRC_LINE = re.compile(r"^\s*violation type:", re.IGNORECASE)
 ROUTED_LINE = re.compile(r"^design routed ([01])$")
 UNROUTED_COUNT = re.compile(r"^unrouted nets (over )?(\d+)$")
 UNROUTED_NET = re.compile(r"^unrouted \S+$")
+DETAIL_LINE = re.compile(r"^detail ")
 
 
 class ReportError(Exception):
@@ -89,14 +90,24 @@ def unrouted_count(path):
     found = UNROUTED_COUNT.match(lines[1]) if len(lines) > 1 else None
     if not routed or not found:
         raise ReportError(f"{path}: no verdict and count lines")
+    names = []
+    details = []
     for number, line in enumerate(lines[2:], start=3):
-        if not UNROUTED_NET.match(line):
+        if UNROUTED_NET.match(line):
+            names.append(line)
+        elif DETAIL_LINE.match(line):
+            details.append(line[len("detail "):])
+        else:
             raise ReportError(f"{path}:{number}: unparsed line: {line.strip()}")
     count = int(found.group(2))
-    if count != len(lines) - 2:
-        raise ReportError(f"{path}: count {count}, {len(lines) - 2} nets listed")
-    if (routed.group(1) == "1") != (count == 0):
-        raise ReportError(f"{path}: verdict {routed.group(1)} with {count} unrouted nets")
+    if count != len(names):
+        raise ReportError(f"{path}: count {count}, {len(names)} nets listed")
+    if routed.group(1) == "1" and count != 0:
+        raise ReportError(f"{path}: routed, with {count} unrouted nets")
+    if routed.group(1) == "0" and count == 0:
+        shown = "; ".join(details[:3]) or "nothing"
+        raise ReportError(f"{path}: the router finds the design not routed and names no net "
+                          f"(it says: {shown})")
     return count, bool(found.group(1))
 
 

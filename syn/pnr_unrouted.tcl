@@ -22,4 +22,9 @@ if {$over_limit} {
 foreach name $unrouted {
   puts $channel "unrouted $name"
 }
+foreach line [split [string trim $routed_detail] "\n"] {
+  if {![string match "*ODB-0232*" $line]} {
+    puts $channel "detail $line"
+  }
+}
 close $channel
