@@ -20,6 +20,7 @@ ROUTED_LINE = re.compile(r"^design routed ([01])$")
 UNROUTED_COUNT = re.compile(r"^unrouted nets (over )?(\d+)$")
 UNROUTED_NET = re.compile(r"^unrouted \S+$")
 DETAIL_LINE = re.compile(r"^detail ")
+OPEN_NET = re.compile(r"ODB-9630\] Net (\S+) is open")
 
 
 class ReportError(Exception):
@@ -82,7 +83,7 @@ def drc_count(path):
 
 
 def unrouted_count(path):
-    """Unrouted nets as the router's check names them, and whether it found more."""
+    """Unrouted and open nets as the router's check names them, and whether it found more."""
     if not path.is_file():
         raise ReportError(f"missing report {path}")
     lines = path.read_text().splitlines()
@@ -102,8 +103,11 @@ def unrouted_count(path):
     count = int(found.group(2))
     if count != len(names):
         raise ReportError(f"{path}: count {count}, {len(names)} nets listed")
+    # Nets with a wire that does not reach every pin count as unrouted too
+    opens = {found_open.group(1) for found_open in map(OPEN_NET.search, details) if found_open}
+    count += len(opens - {name.split(" ", 1)[1] for name in names})
     if routed.group(1) == "1" and count != 0:
-        raise ReportError(f"{path}: routed, with {count} unrouted nets")
+        raise ReportError(f"{path}: routed, with {count} unrouted or open nets")
     if routed.group(1) == "0" and count == 0:
         shown = "; ".join(details[:3]) or "nothing"
         raise ReportError(f"{path}: the router finds the design not routed and names no net "
@@ -211,14 +215,14 @@ def main():
                       f"{summary['slacks'][corner, delay]:+.2f} ps")
     if "unrouted" in summary:
         more = "over " if summary["unrouted_more"] else ""
-        print(f"pnr: {more}{summary['unrouted']} unrouted nets")
+        print(f"pnr: {more}{summary['unrouted']} unrouted or open nets")
     if "drc" in summary:
         print(f"pnr: {summary['drc']} router DRC violations")
 
     missed = []
     if summary.get("unrouted", 0) != 0:
         more = "over " if summary["unrouted_more"] else ""
-        missed.append(f"{more}{summary['unrouted']} unrouted nets")
+        missed.append(f"{more}{summary['unrouted']} unrouted or open nets")
     if summary.get("drc", 0) != 0:
         missed.append(f"{summary['drc']} router DRC violations")
     for (corner, delay), slack in sorted(summary.get("slacks", {}).items()):
