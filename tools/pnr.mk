@@ -24,12 +24,13 @@ pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 
 .PHONY: pnr pnr-layout pnr-report pnr-units
 
+# The summary runs also after a failed flow, to give the figures it reached
 pnr: synth-top-$(PNR_SIZE)
 	@start=$$(date +%s); \
 	$(MAKE) --no-print-directory pnr-layout; status=$$?; \
 	echo "pnr: layout took $$(( $$(date +%s) - start )) s"; \
-	test $$status -eq 0 || exit $$status
-	@$(PNR_REPORT) --require-met $(PNR_OUT)
+	$(PNR_REPORT) --require-met $(PNR_OUT) || status=1; \
+	exit $$status
 
 # Every run starts from the netlist, so no stage of an earlier run is reused
 pnr-layout:
