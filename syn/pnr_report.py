@@ -20,7 +20,7 @@ ROUTED_LINE = re.compile(r"^design routed ([01])$")
 UNROUTED_COUNT = re.compile(r"^unrouted nets (over )?(\d+)$")
 UNROUTED_NET = re.compile(r"^unrouted \S+$")
 DETAIL_LINE = re.compile(r"^detail ")
-OPEN_NET = re.compile(r"ODB-9630\] Net (\S+) is open")
+NAMED_NET = re.compile(r"\bNet (\S+)")
 
 
 class ReportError(Exception):
@@ -103,9 +103,9 @@ def unrouted_count(path):
     count = int(found.group(2))
     if count != len(names):
         raise ReportError(f"{path}: count {count}, {len(names)} nets listed")
-    # Nets with a wire that does not reach every pin count as unrouted too
-    opens = {found_open.group(1) for found_open in map(OPEN_NET.search, details) if found_open}
-    count += len(opens - {name.split(" ", 1)[1] for name in names})
+    # A net that a detail line names, such as an open one, counts as unrouted too
+    named = {found_net.group(1) for found_net in map(NAMED_NET.search, details) if found_net}
+    count += len(named - {name.split(" ", 1)[1] for name in names})
     if routed.group(1) == "1" and count != 0:
         raise ReportError(f"{path}: routed, with {count} unrouted or open nets")
     if routed.group(1) == "0" and count == 0:

@@ -1,15 +1,20 @@
 # UNROUTED NETS
-# The flow stops on an unrouted net without counting them, so the router's
-# own check is run here first and the nets that it names are listed.
+# The flow stops on an unrouted or open net without counting them, so the
+# router's own check is run here first and every net that it names is listed.
 set unrouted_report $::env(REPORTS_DIR)/5_route_unrouted.rpt
 set routed [tee -variable routed_detail -quiet {design_is_routed -verbose}]
 set unrouted {}
+set details {}
 set over_limit 0
-foreach line [split $routed_detail "\n"] {
-  if {[regexp {ODB-0232\] Net (\S+) is not routed} $line -> name]} {
-    lappend unrouted $name
-  } elseif {[string match "*ODB-0232*message limit*" $line]} {
+foreach line [split [string trim $routed_detail] "\n"] {
+  if {[regexp {\mNet (\S+)} $line -> name]} {
+    if {$name ni $unrouted} {
+      lappend unrouted $name
+    }
+  } elseif {[regexp -nocase {message limit} $line]} {
     set over_limit 1
+  } elseif {$line ne ""} {
+    lappend details $line
   }
 }
 set channel [open $unrouted_report w]
@@ -22,9 +27,7 @@ if {$over_limit} {
 foreach name $unrouted {
   puts $channel "unrouted $name"
 }
-foreach line [split [string trim $routed_detail] "\n"] {
-  if {![string match "*ODB-0232*" $line]} {
-    puts $channel "detail $line"
-  }
+foreach line $details {
+  puts $channel "detail $line"
 }
 close $channel
