@@ -26,9 +26,11 @@ parameter                 default   meaning
 
 While ``rst`` is high no port accepts a transfer. Input beats are ignored, and from the first clock
 edge with ``rst`` high both outputs show no valid segment, the AXI ready signals are low and ``irq``
-is low. A frame in flight on an output when reset arrives is cut
-without an end, so a receiver must share the block's reset. The first access and the first input beat
-after ``rst`` falls are served normally. After reset the ILM is cleared by a sweep (see `Clear sweep`_),
+is low. The AXI ready signals are driven from flops, so a handshake that completes at that first
+edge is dropped with the rest of the block's state. A frame in flight on an output when reset arrives
+is cut without an end, so a receiver and the AXI master must share the block's reset. The AXI ready
+signals rise one cycle after ``rst`` falls, and the first access and the first input beat after
+``rst`` falls are served normally. After reset the ILM is cleared by a sweep (see `Clear sweep`_),
 every counter is zero and every register holds its reset value.
 
 Ports

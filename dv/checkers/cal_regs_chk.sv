@@ -33,8 +33,10 @@ module cal_regs_chk
 );
 
   // READY LOW IN RESET
+  // Ready comes from a flop, so it falls at the first clock edge with rst high and rises one cycle
+  // after rst falls.
   no_ready_in_reset :
-  assert property (@(posedge clk) rst |-> !awready && !wready && !arready)
+  assert property (@(posedge clk) $past(rst) |-> !awready && !wready && !arready)
   else $error("AXI ready high during reset");
 
   // SLAVE SIDE

@@ -42,6 +42,7 @@ module cal_regs
   } read_state_e;
 
   // WRITE CHANNEL
+  logic                          serving_q;  // ready allowed, clear from reset
   logic                          aw_held;
   logic                          w_held;
   logic        [     ADDR_W-1:2] aw_word_q;
@@ -77,7 +78,7 @@ module cal_regs
   logic        [    ETYPE_W-1:0] tag_type0_q;
   logic        [    ETYPE_W-1:0] tag_type1_q;
   logic        [      TTL_W-1:0] pipe_ttl_q;
-  logic        [     DATA_W-1:0] operand_q            [OPERAND_WORDS];
+  logic        [     DATA_W-1:0] operand_q                                     [OPERAND_WORDS];
   logic        [     DATA_W-1:0] opcode_word_q;
   logic                          push_q;
   logic                          refused_q;
@@ -88,9 +89,20 @@ module cal_regs
   logic        [     DATA_W-1:0] read_view_tag_types;
   logic        [     DATA_W-1:0] read_view_irq_enable;
 
+  // READY AFTER RESET
+  // The ready outputs come from flops, so that no path runs from rst straight to a port. They are
+  // low from the first clock edge with rst high until one cycle after rst falls.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      serving_q <= 1'b0;
+    end else begin
+      serving_q <= 1'b1;
+    end
+  end
+
   // WRITE ADDRESS AND DATA HOLD
-  assign axi.awready = !rst && !aw_held;
-  assign axi.wready  = !rst && !w_held;
+  assign axi.awready = serving_q && !aw_held;
+  assign axi.wready  = serving_q && !w_held;
   assign write_exec  = aw_held && w_held && !bvalid_q;
   assign write_addr  = {aw_word_q, 2'b00};
 
@@ -271,7 +283,7 @@ module cal_regs
   // READ CHANNEL
   // Reads take a fixed three cycles so that a counter selected from the held address has its
   // value back from the exception unit before the data is registered.
-  assign axi.arready       = !rst && (read_state == RD_IDLE);
+  assign axi.arready       = serving_q && (read_state == RD_IDLE);
 
   always_ff @(posedge clk) begin
     if (rst) begin
