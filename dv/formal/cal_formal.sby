@@ -5,12 +5,13 @@ atomic
 commit
 ops
 fifo
+content
 reach
 
-# Full proofs by k-induction: order, progress, atomic, ops and fifo. Bounded check: commit to depth
-# 21, which reaches the first flip of the committed tag at step 12 but no retire write, lookup of
-# committed content or second commit. The reach task looks for that sequence and is run by hand,
-# because it takes far longer than the CI budget.
+# Full proofs by k-induction: order, progress, atomic, ops, fifo and content. Bounded check: commit
+# to depth 21, which reaches the first flip of the committed tag at step 12 but no retire write,
+# lookup of committed content or second commit. The reach task looks for that sequence and is run by
+# hand, because it takes far longer than the CI budget.
 [options]
 order: mode prove
 order: depth 1
@@ -30,6 +31,9 @@ ops: timeout 300
 fifo: mode prove
 fifo: depth 2
 fifo: timeout 300
+content: mode prove
+content: depth 2
+content: timeout 600
 reach: mode cover
 reach: depth 40
 
@@ -40,6 +44,7 @@ atomic: smtbmc bitwuzla
 commit: abc bmc3
 ops: smtbmc yices
 fifo: smtbmc yices
+content: smtbmc bitwuzla
 reach: btor btormc
 
 [script]
@@ -50,7 +55,9 @@ commit: read_slang -f dv/formal/formal.f -f rtl/update/update.f --top cal_formal
 fifo: read_slang -f dv/formal/formal.f -f rtl/update/update.f --top cal_formal_top -G CHECK_ORDER=0 -G CHECK_PROGRESS=0 -G CHECK_COMMIT=0 -G CHECK_ATOMIC=0 -G CHECK_OPS=0
 reach: read_slang -f dv/formal/formal.f -f rtl/update/update.f --top cal_formal_top -G CHECK_ORDER=0 -G CHECK_PROGRESS=0 -G CHECK_ATOMIC=0 -G CHECK_OPS=0 -G CHECK_FIFO=0
 ops: read_slang -f dv/formal/formal.f --top cal_formal_top -G RTL_ENGINE=0 -G CHECK_ORDER=0 -G CHECK_PROGRESS=0 -G CHECK_COMMIT=0 -G CHECK_ATOMIC=0 -G CHECK_FIFO=0
-prep -top cal_formal_top
+content: read_slang -f dv/formal/content.f --top cal_formal_content
+content: prep -top cal_formal_content
+~content: prep -top cal_formal_top
 
 [files]
 rtl rtl

@@ -7,7 +7,7 @@ PYTHON ?= python3
 FORMAL_OUT := $(or $(BUILD),build)/formal
 FORMAL_SBY := dv/formal/cal_formal.sby
 FORMAL_PREFIX := $(FORMAL_OUT)/cal_formal
-FORMAL_TASKS := order progress atomic commit ops fifo
+FORMAL_TASKS := order progress atomic commit ops fifo content
 FORMAL_MANUAL := reach
 FORMAL_JOBS ?= $(shell nproc)
 
