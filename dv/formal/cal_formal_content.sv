@@ -2,7 +2,8 @@
 module cal_formal_content
   import cal_pkg::*;
 #(
-    parameter int unsigned ILM_ENTRIES = 16
+    parameter int unsigned ILM_ENTRIES = 16,
+    parameter bit          INVARIANTS  = 1'b1  // clear for a bounded run of the property alone
 ) (
     input logic clk,
     input logic rst,
@@ -90,6 +91,10 @@ module cal_formal_content
   end
 
   assign checking = started && !rst;
+
+  logic proving;  // invariants checked
+
+  assign proving = checking && INVARIANTS;
 
   // WATCHED ENTRY
   logic [INDEX_W-1:0] watch_index_q;
@@ -355,7 +360,7 @@ module cal_formal_content
     assign shadow[w] = u_engine.u_rmw.u_shadow.g_flops.store[w];
 
     always_comb begin
-      if (checking && ((rmw_state == RMW_DRAIN) ||
+      if (proving && ((rmw_state == RMW_DRAIN) ||
                        ((rmw_state == RMW_SWEEP) && (WORD_W'(w) < u_engine.u_rmw.sweep_word)))) begin
         sweep_shadow : assert (shadow[w] == '0);
       end
@@ -441,7 +446,7 @@ module cal_formal_content
   assign shadow_committed = shadow_watch.pend && (shadow_watch.tag == committed_tag);
 
   always_comb begin
-    if (checking) begin
+    if (proving) begin
       // Clear sweep
       if (sweeping) begin
         sweep_sequencer :
@@ -623,7 +628,7 @@ module cal_formal_content
     assign ctrl = shadow[e/CTRL_PER_WORD][e%CTRL_PER_WORD];
 
     always_comb begin
-      if (checking && !sweeping && ctrl.pend && (ctrl.tag == open_tag)) begin
+      if (proving && !sweeping && ctrl.pend && (ctrl.tag == open_tag)) begin
         open_logged :
         assert (TXN_COUNT_W'(open_position[e]) < open_count &&
                 log_value[2+e] == ILM_IDX_W'(e));
@@ -631,7 +636,7 @@ module cal_formal_content
           abort_ahead : assert (pass_before[e]);
         end
       end
-      if (checking && !sweeping && ctrl.pend && (ctrl.tag == committed_tag)) begin
+      if (proving && !sweeping && ctrl.pend && (ctrl.tag == committed_tag)) begin
         retire_ahead :
         assert (commit_state != COMMIT_IDLE &&
             TXN_COUNT_W'(retire_position[e]) < retire_count &&
