@@ -10,31 +10,37 @@ module cal_update_state_chk
     input logic rst,
 
     // COMMAND FIFO HEAD AND SEQUENCER
-    input logic                     head_valid,
-    input cal_cmd_t                 head_cmd,
-    input logic     [          2:0] seq_state,
-    input cal_cmd_t                 current,
-    input logic                     open_poisoned,
-    input logic     [  INDEX_W-1:0] stage_index,
-    input logic                     commit_ready,
-    input logic                     log_sel,
-    input logic [TXN_COUNT_W-1:0]   open_count,
-    input logic                     flip,
-    input logic                     abort_end,
+    input logic                       head_valid,
+    input cal_cmd_t                   head_cmd,
+    input logic     [            2:0] seq_state,
+    input cal_cmd_t                   current,
+    input logic                       open_poisoned,
+    input logic     [    LABEL_W-1:0] newest_base,
+    input logic                       open_block,
+    input logic     [    LABEL_W-1:0] open_base,
+    input logic                       reserved,
+    input logic                       out_of_block,
+    input logic     [    INDEX_W-1:0] stage_index,
+    input logic                       commit_ready,
+    input logic                       log_sel,
+    input logic     [TXN_COUNT_W-1:0] open_count,
+    input logic                       flip,
+    input logic                       abort_end,
 
     // COMMIT
     input logic                   tag,
+    input logic [    LABEL_W-1:0] epoch_base,
     input logic [            1:0] commit_state,
     input logic                   retire_log,
     input logic [TXN_COUNT_W-1:0] retire_count,
     input logic                   retire_done,
 
     // READ-MODIFY-WRITE
-    input logic         [        2:0] rmw_state,
-    input logic         [        1:0] rmw_op,
-    input logic         [INDEX_W-1:0] rmw_index,
-    input logic                       rmw_at_limit,
-    input cal_ctrl_word_t             shadow_rdata,
+    input logic           [        2:0] rmw_state,
+    input logic           [        1:0] rmw_op,
+    input logic           [INDEX_W-1:0] rmw_index,
+    input logic                         rmw_at_limit,
+    input cal_ctrl_word_t               shadow_rdata,
 
     // LOGS AND PASS
     input logic                   log_write,
@@ -61,6 +67,8 @@ module cal_update_state_chk
   // State encodings of the engine
   localparam logic [2:0] SEQ_SWEEP = 3'd0;
   localparam logic [2:0] SEQ_IDLE = 3'd1;
+  localparam logic [2:0] SEQ_DECODE = 3'd2;
+  localparam logic [2:0] SEQ_CHECK = 3'd3;
   localparam logic [2:0] SEQ_STAGE = 3'd4;
   localparam logic [2:0] SEQ_COMMIT = 3'd5;
   localparam logic [2:0] SEQ_ABORT_WAIT = 3'd6;
@@ -137,6 +145,26 @@ module cal_update_state_chk
   assign written_position = position[log_sel][written];
 
   // SEQUENCER
+  // The label checks of a STAGE are registered a cycle after the base they use, which holds until
+  // the command leaves.
+  logic [LABEL_W-1:0] newest;
+  logic [  LABEL_W:0] difference;
+
+  assign newest = open_block ? open_base : epoch_base;
+  assign difference = {1'b0, current.label} - {1'b0, newest};
+
+  newest_held :
+  assert property (@(posedge clk) disable iff (rst)
+      seq_state inside {SEQ_DECODE, SEQ_CHECK, SEQ_STAGE} |-> newest_base == newest)
+  else $error("base for the label check changed under a command");
+
+  checks_held :
+  assert property (@(posedge clk) disable iff (rst) seq_state inside {SEQ_CHECK, SEQ_STAGE} |->
+      reserved == (current.label < LABEL_W'(RESERVED_LABELS)) &&
+      out_of_block == (difference[LABEL_W] || (difference[LABEL_W-1:INDEX_W] != '0)) &&
+      stage_index == difference[INDEX_W-1:0])
+  else $error("label checks do not match the command under decode");
+
   current_is_head :
   assert property (@(posedge clk) disable iff (rst)
       seq_state != SEQ_SWEEP && seq_state != SEQ_IDLE |-> head_valid && current == head_cmd)
@@ -229,6 +257,10 @@ module cal_update_state_chk
   assert property (@(posedge clk) disable iff (rst)
       pass_state == PASS_DRAIN || pass_state == PASS_DONE |-> pass_issued == pass_count)
   else $error("pass drains before it issued every entry");
+
+  rmw_before_commit :
+  assert property (@(posedge clk) disable iff (rst) rmw_busy |-> !commit_ready)
+  else $error("commit ready while a read-modify-write runs");
 
   // SHADOW AGAINST THE IMAGE
   shadow_read :

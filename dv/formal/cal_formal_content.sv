@@ -18,8 +18,8 @@ module cal_formal_content
     input logic [1:0] wr_idle,
 
     // LOOKUP ROLE
-    input logic [      SEQ_W-1:0] seq_next,
-    input logic [1:0][SEQ_W-1:0] rd_next,
+    input logic [SEQ_W-1:0]            seq_next,
+    input logic [      1:0][SEQ_W-1:0] rd_next,
 
     // WATCHED ENTRY, held for the whole run
     input logic [$clog2(ILM_ENTRIES)-1:0] watch_index
@@ -97,8 +97,8 @@ module cal_formal_content
   assign proving = checking && INVARIANTS;
 
   // WATCHED ENTRY
-  logic [INDEX_W-1:0] watch_index_q;
-  logic [WORD_W-1:0] watch_word;
+  logic [ INDEX_W-1:0] watch_index_q;
+  logic [  WORD_W-1:0] watch_word;
   logic [NIBBLE_W-1:0] watch_nibble;
 
   always_ff @(posedge clk) begin
@@ -129,12 +129,12 @@ module cal_formal_content
   // The replicas take a write whenever they show ready, and say idle freely. The lookup side
   // numbers frames and reports reads freely, so the boundary passes at any time after it is
   // latched. Content does not depend on either.
-  assign ilm_wr0.ready  = wr_ready[0];
-  assign ilm_wr1.ready  = wr_ready[1];
-  assign ilm_wr0.idle   = wr_idle[0];
-  assign ilm_wr1.idle   = wr_idle[1];
-  assign epoch.seq_next = seq_next;
-  assign epoch.rd_next  = rd_next;
+  assign ilm_wr0.ready    = wr_ready[0];
+  assign ilm_wr1.ready    = wr_ready[1];
+  assign ilm_wr0.idle     = wr_idle[0];
+  assign ilm_wr1.idle     = wr_idle[1];
+  assign epoch.seq_next   = seq_next;
+  assign epoch.rd_next    = rd_next;
 
   // SOFTWARE ROLE
   // A push while the FIFO is full is refused, and any other push may be refused as well. A refused
@@ -228,8 +228,7 @@ module cal_formal_content
 
   assign model_newest = model_block ? model_base : model_committed_base;
   assign model_difference = {1'b0, head.label} - {1'b0, model_newest};
-  assign model_in_block = !model_difference[LABEL_W] &&
-      (model_difference[LABEL_W-1:INDEX_W] == '0);
+  assign model_in_block = !model_difference[LABEL_W] && (model_difference[LABEL_W-1:INDEX_W] == '0);
   assign model_stage = popping && (head.opcode == CMD_STAGE) && !model_poisoned &&
       (head.label >= FIRST_LABEL) && model_in_block;
   assign model_stage_refused = popping && (head.opcode == CMD_STAGE) && !model_stage;
@@ -289,21 +288,24 @@ module cal_formal_content
   logic image_staged_open;
   logic image_found;
   logic image_known;
+  logic image_number;  // slot the committed epoch takes
   content_t image_content;
 
   assign committed_tag = epoch.tag;
   assign image_staged_committed = image_ctrl.pend && (image_ctrl.tag == committed_tag);
   assign image_staged_open = image_ctrl.pend && (image_ctrl.tag != committed_tag);
   assign image_found = image_staged_committed || image_ctrl.live;
-  assign image_content = image_slot[image_staged_committed ? !image_ctrl.sel : image_ctrl.sel];
+  assign image_number = image_staged_committed ^ image_ctrl.sel;
+  assign image_content = image_slot[image_number];
   assign image_known = (!image_ctrl.live || image_slot_known[image_ctrl.sel]) &&
       (!image_ctrl.pend || image_slot_known[!image_ctrl.sel]);
 
   always_comb begin
     if (checking && image_ctrl_known) begin
       content_image :
-      assert (image_known && (image_found == model_committed.live) &&
-          (!image_found || same_content(image_content, model_committed)));
+      assert (image_known && (image_found == model_committed.live) && (!image_found || same_content(
+          image_content, model_committed
+      )));
     end
     if (checking) begin
       content_base : assert (epoch.base == model_committed_base);
@@ -380,8 +382,9 @@ module cal_formal_content
   for (genvar r = 0; r < LOG_READS; r++) begin : g_log
     logic [63:0] row;
 
-    assign row = u_engine.u_log.u_log.g_macros.g_row[0].g_col[0].u_macro.mem[
-        {log_which[r], log_entry[r][ENTRY_W-1:LANE_W]}];
+    assign row = u_engine.u_log.u_log.g_macros.g_row[0].g_col[0].u_macro.mem[{
+      log_which[r], log_entry[r][ENTRY_W-1:LANE_W]
+    }];
     assign log_value[r] = row[log_entry[r][LANE_W-1:0]*ILM_IDX_W+:ILM_IDX_W];
   end
 
@@ -440,10 +443,8 @@ module cal_formal_content
 
   // INVARIANTS
   logic shadow_open;
-  logic shadow_committed;
 
   assign shadow_open = shadow_watch.pend && (shadow_watch.tag == open_tag);
-  assign shadow_committed = shadow_watch.pend && (shadow_watch.tag == committed_tag);
 
   always_comb begin
     if (proving) begin
@@ -456,14 +457,12 @@ module cal_formal_content
         sweep_model :
         assert (!model_block && !model_any && !model_watched && !model_committed.live &&
             model_committed_base == '0 && epoch.base == '0);
-        sweep_image :
-        assert (image_slot_known == '0 && (!image_ctrl_known || image_ctrl == '0));
+        sweep_image : assert (image_slot_known == '0 && (!image_ctrl_known || image_ctrl == '0));
       end else begin
         sweep_done : assert (image_ctrl_known);
       end
       if (rmw_state == RMW_SWEEP) begin
-        sweep_ahead :
-        assert (image_ctrl_known == (watch_word < u_engine.u_rmw.sweep_word));
+        sweep_ahead : assert (image_ctrl_known == (watch_word < u_engine.u_rmw.sweep_word));
       end
       if (seq_state == SEQ_SWEEP && !sweeping) begin
         sweep_left :
@@ -485,8 +484,7 @@ module cal_formal_content
         shadow_image : assert (shadow_watch == image_ctrl);
       end
       if (rmw_busy) begin
-        shadow_read :
-        assert (u_engine.u_rmw.shadow_rdata == shadow[rmw_index[INDEX_W-1:NIBBLE_W]]);
+        shadow_read : assert (u_engine.u_rmw.shadow_rdata == shadow[rmw_index[INDEX_W-1:NIBBLE_W]]);
       end
       if (rmw_state == RMW_WRITE) begin
         write_held :
@@ -522,8 +520,7 @@ module cal_formal_content
                 (engine_difference[LABEL_W-1:INDEX_W] != '0)) &&
             u_engine.u_seq.stage_index == engine_difference[INDEX_W-1:0]);
       end
-      stage_with_rmw :
-      assert ((seq_state == SEQ_STAGE) == (rmw_busy && rmw_op == RMW_OP_STAGE));
+      stage_with_rmw : assert ((seq_state == SEQ_STAGE) == (rmw_busy && rmw_op == RMW_OP_STAGE));
       if (seq_state == SEQ_STAGE) begin
         stage_held :
         assert (current.opcode == CMD_STAGE && !u_engine.u_seq.open_poisoned &&
@@ -584,12 +581,9 @@ module cal_formal_content
         pass_fetch : assert (pass_issued == '0 && pass_count != '0);
       end
       if (pass_state == PASS_REQUEST) begin
-        pass_request :
-        assert (pass_issued < pass_count &&
-            u_engine.log_read_index == log_value[0]);
+        pass_request : assert (pass_issued < pass_count && u_engine.log_read_index == log_value[0]);
       end
-      pass_with_rmw :
-      assert ((pass_state == PASS_WAIT) == (rmw_busy && rmw_op != RMW_OP_STAGE));
+      pass_with_rmw : assert ((pass_state == PASS_WAIT) == (rmw_busy && rmw_op != RMW_OP_STAGE));
       if (pass_state == PASS_WAIT) begin
         pass_wait :
         assert (pass_issued != '0 &&
@@ -611,10 +605,10 @@ module cal_formal_content
       end
       if (!sweeping && shadow_open) begin
         open_content :
-        assert (model_staged.live && image_slot_known[!shadow_watch.sel] &&
-            same_content(image_slot[!shadow_watch.sel], model_staged));
+        assert (model_staged.live && image_slot_known[!shadow_watch.sel] && same_content(
+            image_slot[!shadow_watch.sel], model_staged
+        ));
       end
-
     end
   end
 
@@ -630,8 +624,7 @@ module cal_formal_content
     always_comb begin
       if (proving && !sweeping && ctrl.pend && (ctrl.tag == open_tag)) begin
         open_logged :
-        assert (TXN_COUNT_W'(open_position[e]) < open_count &&
-                log_value[2+e] == ILM_IDX_W'(e));
+        assert (TXN_COUNT_W'(open_position[e]) < open_count && log_value[2+e] == ILM_IDX_W'(e));
         if (seq_state == SEQ_ABORT) begin
           abort_ahead : assert (pass_before[e]);
         end
