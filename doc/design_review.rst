@@ -10,9 +10,9 @@ names a target.
 =====  ======================================================  ========  ======================================================  ============================
 id     failing case                                            severity  fix                                                     covered by
 =====  ======================================================  ========  ======================================================  ============================
-DR-1   A frame past an old boundary waits in a key FIFO while  serious   Each frame takes its epoch (the committed tag) when     txn_boundary_sweep, txn_ce7,
-       the next transaction commits. Compared with the live              its number is bound and carries it. The new slot is     make formal
-       tag at lookup time, it takes the new slot although it             used only when pend is set and the tag equals the
+DR-1   A frame past an old boundary waits in a key FIFO while  serious   Each frame takes its epoch (the committed tag) when     txn_boundary_sweep,
+       the next transaction commits. Compared with the live              its number is bound and carries it. The new slot is     txn_boundary_exact, txn_ce7,
+       tag at lookup time, it takes the new slot although it             used only when pend is set and the tag equals the       make formal
        is numbered below the new boundary.                               frame's epoch.
 DR-2   A frame starting in segment 3 is held back, and the     serious   The packer accepts a beat only with room for eight      edit_seven
        next beat brings its rest and a 64-byte frame, both               segments, seven plus one for an abort that closes the
@@ -41,8 +41,8 @@ DR-7   After a jumbo frame, short frames pushing two labels    serious   The 32-
 DR-8   With one status view the next transaction's stages      serious   Separate registers for the open transaction and the     txn_status_views
        overwrite the status of a commit before software reads            last commit.
        its boundary.
-DR-9   Two punted frames in one input beat shared a punt       minor     Release and rollback work per frame, and a punted       exc_punt_overflow
-       queue beat, so releasing the first exposed the                    frame never starts in a queue beat that holds an
+DR-9   Two punted frames in one input beat shared a punt       minor     Release and rollback work per frame, and a punted       exc_punt_overflow,
+       queue beat, so releasing the first exposed the                    frame never starts in a queue beat that holds an        exc_punt_load_ready
        second's start, and rolling back the second rewound               earlier frame.
        over the first.
 DR-10  Retire and fold writes did not set live, so a new       minor     Both writes set live.                                   txn_new_label
@@ -55,15 +55,15 @@ DR-12  The clear sweep after reset used only write slots and   minor     Lookups
        FIFO.
 DR-13  Small transactions add the commit and boundary wait to  minor     The update rate is measured for 256-entry and for       make update-rate
        each slot write and can bring the rate near 10 M/s.               small transactions under full traffic.
-DR-14  At 4,096 entries the block is an estimated 60,000 to    minor     The replica registers the address and the read data at  make synth; layout not run
-       80,000 cells, and the ILM address fanout and read                 the macro array. Layout unit by unit, since the block
-       selection are timed only by synthesis.                            is far larger than estimated.
+DR-14  At 4,096 entries the block is an estimated 60,000 to    minor     The replica registers the address and the read data at  make synth, make pnr
+       80,000 cells, and the ILM address fanout and read                 the macro array. The whole block is laid out at 4,096
+       selection are timed only by synthesis.                            entries.
 DR-15  The base selection and the 20-bit subtraction do not    minor     Index computation is pipelined, and counter events are  make synth
        fit one stage, and counters with several increments a             registered before the adders.
        cycle need their events registered first.
 R2-1   A refused STAGE left its transaction open, so a COMMIT  serious   Every refused STAGE poisons the open transaction. A     refused_stage, txn_refusals,
-       already queued published half of it.                              push refused because the FIFO is full poisons the       txn_push_full, exc_push_full
-                                                                         transaction open after the FIFO's tail, and later
+       already queued published half of it.                              push refused because the FIFO is full poisons the       txn_push_full, exc_push_full,
+                                                                         transaction open after the FIFO's tail, and later       make formal
                                                                          pushes are refused until software clears the error.
 R2-2   Short frames after four jumbo frames overflowed a       serious   Data buffer 256 beats, 512 frames in flight, key FIFOs  edit_burst, make latency
        128-beat data buffer and 16-key FIFOs at 400 Gb/s with            of 32 and result FIFOs of 256, stated in the
