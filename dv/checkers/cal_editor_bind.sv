@@ -16,5 +16,9 @@ bind cal_editor cal_editor_chk u_editor_chk (
     .ev          (events.ev),
     .main_level  (u_pack.u_buffer.level),
     .punt_level  (u_punt.u_buffer.level),
-    .event_level (u_punt.event_level)
+    .event_level (u_punt.event_level),
+    .punt_written (u_punt.u_buffer.in_count),
+    .punt_taken   (u_punt.u_buffer.take),
+    .event_written(u_punt.event_written),
+    .event_taken  (u_punt.event_taken)
 );

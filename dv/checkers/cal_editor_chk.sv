@@ -28,7 +28,13 @@ module cal_editor_chk
     // buffer levels
     input logic [ $clog2(MAIN_DEPTH+1)-1:0] main_level,
     input logic [ $clog2(PUNT_DEPTH+1)-1:0] punt_level,
-    input logic [$clog2(EVENT_DEPTH+1)-1:0] event_level
+    input logic [$clog2(EVENT_DEPTH+1)-1:0] event_level,
+
+    // buffer writes and takes of this cycle
+    input logic [3:0] punt_written,
+    input logic [2:0] punt_taken,
+    input logic [1:0] event_written,
+    input logic [1:0] event_taken
 );
 
   localparam int unsigned MAX_STARTS = 2;
@@ -152,6 +158,26 @@ module cal_editor_chk
   events_bounded :
   assert property (@(posedge clk) disable iff (rst) 32'(event_level) <= EVENT_DEPTH)
   else $error("event queue holds more than %0d events", EVENT_DEPTH);
+
+  // The level after this cycle's writes and take is summed without wrapping, so a write onto an
+  // entry that has not left shows as a sum above the depth.
+  punt_no_overflow :
+  assert property (@(posedge clk) disable iff (rst)
+    32'(punt_level) + 32'(punt_written) - 32'(punt_taken) <= PUNT_DEPTH)
+  else $error("punt buffer written past %0d segments", PUNT_DEPTH);
+
+  punt_no_underflow :
+  assert property (@(posedge clk) disable iff (rst) 32'(punt_taken) <= 32'(punt_level))
+  else $error("punt buffer takes more segments than it holds");
+
+  events_no_overflow :
+  assert property (@(posedge clk) disable iff (rst)
+    32'(event_level) + 32'(event_written) - 32'(event_taken) <= EVENT_DEPTH)
+  else $error("event queue written past %0d events", EVENT_DEPTH);
+
+  events_no_underflow :
+  assert property (@(posedge clk) disable iff (rst) 32'(event_taken) <= 32'(event_level))
+  else $error("event queue takes more events than it holds");
 
   // FRAME MODEL
   // Frames are rebuilt from the popped beats and results. For every forwarded frame, the bytes
