@@ -26,3 +26,14 @@ $(addprefix formal-,$(FORMAL_TASKS) $(FORMAL_MANUAL)): formal-%:
 	@mkdir -p $(FORMAL_OUT)
 	@$(SBY) -f --prefix $(FORMAL_PREFIX) $(FORMAL_SBY) $* >$(FORMAL_OUT)/sby-$*.log 2>&1 || true
 	@$(PYTHON) dv/formal/formal_summary.py --prefix $(FORMAL_PREFIX) $*
+
+# Editor buffer bounds, from a proof file of their own
+EDITOR_PREFIX := $(FORMAL_OUT)/cal_editor_formal
+EDITOR_TASKS := punt events reach
+formal: formal-editor
+.PHONY: formal-editor
+formal-editor:
+	@rm -rf $(addprefix $(EDITOR_PREFIX)_,$(EDITOR_TASKS)) && mkdir -p $(FORMAL_OUT)
+	@$(SBY) -f -j $(FORMAL_JOBS) --prefix $(EDITOR_PREFIX) dv/formal/cal_editor_formal.sby \
+	  $(EDITOR_TASKS) >$(FORMAL_OUT)/sby-editor.log 2>&1 || true
+	@$(PYTHON) dv/formal/formal_summary.py --prefix $(EDITOR_PREFIX) $(EDITOR_TASKS)
