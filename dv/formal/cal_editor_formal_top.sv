@@ -196,7 +196,7 @@ module cal_editor_formal_top
   end
 
   // COVER
-  // Five events is the most any cover run reached. A run to step 12 found no sixth.
+  // Five events is the most any cover run reached. A run to depth 14 found no sixth.
   if (CHECK_REACH) begin : g_reach
     always_comb begin
       if (checking) begin
