@@ -27,7 +27,6 @@ module cal_editor_formal_top
 );
 
   localparam int unsigned STARTS_W = 3;
-  localparam int unsigned PUNT_LEVEL_W = $clog2(PUNT_BOUND + 1);
 
   // RESET
   // The run starts in reset. Registers without a reset start from any value.
@@ -50,7 +49,7 @@ module cal_editor_formal_top
 
   // UNITS
   logic                                 dbuf_pop;
-  logic       [     1:0]                result_pop;
+  logic       [       1:0]              result_pop;
   cal_lane_t  [ LANES-1:0]              lanes;
   logic       [ LANES-1:0][CARRY_W-1:0] carries;
   cal_ahead_t [ LANES-1:0]              aheads;
