@@ -23,12 +23,20 @@ Testbench
 - The scoreboard matches frames by an identifier in their last four bytes and checks every byte, the
   next hop, TTL metadata, error, port and punt cause, and at the end every counter, ``SEQ_NEXT`` and
   ``STICKY`` against the model. A cycle watchdog fails a test that hangs.
+- Where a test lets an output stall long enough to lose frames, the scoreboard moves each frame
+  missing from an output to the one cause the test allows (``OVERFLOW`` or ``PUNT_OVERFLOW``) and
+  then compares every counter exactly.
+- ``STICKY`` is compared with the model's exact value whenever it was last cleared, or the block
+  reset, with no frame in flight. A clear under traffic, and output stalls that lose frames the model
+  cannot see (``random_ready``, the overrate part of ``edit_overrate``), are checked against the set
+  of causes the model allows.
 - Bound checker modules (``dv/checkers``) carry concurrent assertions on every unit's handshakes,
   FIFOs and invariants, and run in every test.
 - Every test starts the device from a random two-state state drawn from its seed.
 
 Unit testbenches exist only for the ingress parser (``dv/unit/ingress``) and the update engine
-(``dv/unit/update``), each with its own model of its rules.
+(``dv/unit/update``), each with its own model of its rules. The reference model has directed checks
+of its own (``dv/ref/test_ref.c``), which ``make test`` builds and runs first.
 
 Tests
 -----
@@ -39,20 +47,33 @@ group                     tests
 forwarding                ``swap_400g``, ``frame_file_mix``, ``random_ready``, ``edit_mix``,
                           ``edit_corners``, ``edit_jumbo``, ``edit_seven``, ``edit_stall``
 exceptions and punt       ``punt_causes``, ``ilm_miss``, ``exc_attribution``, ``exc_mac_error``,
-                          ``exc_punt_overflow``, ``exc_punt_stall``
+                          ``exc_punt_overflow``, ``exc_punt_stall``, ``exc_sticky_order``,
+                          ``exc_punt_load``, ``exc_punt_load_ready``
 input contract            ``contract``, ``exc_contract``, ``seg3_abort``, ``edit_overrate``
 transactions              ``commit_traffic``, ``pause_commit``, ``refused_stage``,
-                          ``block_after_stage``, ``sweep_commands``, ``txn_*``
+                          ``block_after_stage``, ``sweep_commands``, ``txn_*`` (among them
+                          ``txn_boundary_exact``, a commit swept cycle by cycle while frames are
+                          numbered in every cycle)
+random mix                ``mix_random_1`` to ``mix_random_4``, ``mix_random_full``
 registers                 ``exc_registers``, ``exc_parse_config``, ``exc_push_full``
 reset                     ``reset_traffic``, ``exc_reset``, ``txn_first_after_reset``
 full size                 ``sweep_commands_full``, ``commit_traffic_full``,
-                          ``txn_sweep_length_full``, ``edit_mix_full``
+                          ``txn_sweep_length_full``, ``edit_mix_full``, ``mix_random_full``
 measurements              ``edit_throughput``, ``edit_latency``, ``edit_burst``,
                           ``txn_update_rate_*``, ``txn_commit_latency``
 ========================  ======================================================================
 
 The long measurements run under ``make throughput``, ``make latency``, ``make update-rate`` and
 ``make commit-latency``, outside ``make test``.
+
+``mix_random`` mixes everything at once against the model: every operation in both TTL and TC modes,
+frames of 33 bytes to jumbo starting in any segment at up to the full bus rate, transactions with
+BLOCK, STAGE, COMMIT and ABORT including refusals and the 256-entry limit, random ``out_ready`` and
+``punt_ready``, MAC errors, contract violations and resets in mid-traffic. Each CI seed runs about
+100,000 frames. In epochs with random ``out_ready`` the ports cannot show which frames were refused
+at admission, so those epochs send no frame headed for drop, no MAC error and no contract violation,
+and touch only fresh ILM entries. ``make random-long`` runs four seeds of about two million frames
+each, outside CI.
 
 Cover points
 ------------
@@ -70,9 +91,19 @@ Other checks
 ------------
 
 - ``make coverage`` measures line and branch coverage of ``rtl/`` in Verilator over every test, with
-  each exclusion and its reason in ``dv/coverage/exclusions.txt``.
-- ``make formal`` proves commit atomicity and result ordering with SymbiYosys at 16 entries.
+  each exclusion and its reason in ``dv/coverage/exclusions.txt``. The figures are the coverage
+  tool's own summary of the points left after the exclusions. A point counts once for each instance
+  path and build, so the full-size build and the unit testbenches count apart from the top level,
+  and case items count as lines.
+- ``make formal`` runs the SymbiYosys proofs at 16 entries, with reset in any cycle and refused
+  pushes (``dv/formal/README.rst``). Result order, progress, commit atomicity, defined operations,
+  command FIFO order with the refusal rule and the committed content of the update engine are full
+  proofs. The last three together give the command-level commit rule by an argument written in that
+  README, not by one proof. The editor's punt buffer and event queue bounds are checked from reset
+  to depth 11.
 - ``make mutants`` plants each row of ``dv/mutants/mutants.tsv`` (deliberate test bugs) in a copy of
-  the tree and runs its catching test.
+  the tree and runs its catching test. It also runs ``dv/mutants/targeted.tsv``, whose row T01
+  latches the commit boundary in the cycle of the tag flip. ``txn_boundary_exact`` kills it through
+  the scoreboard (``make mutants MUTANT_IDS=T01``), and ``txn_boundary_sweep`` kills it too.
 - ``make model`` runs the two Murphi models of the transaction protocol. They were broken on purpose
   to show that each check can fail, and each counterexample is a test (``txn_ce1`` to ``txn_ce8``).
