@@ -44,7 +44,8 @@ SYNTH_SUMMARY := $(PYTHON) tools/synth_summary.py
 define synth_run
 	@test -d "$(SYNTH_LIB_DIR)" || { echo "synth: no Liberty folder $(SYNTH_LIB_DIR) (is FLOW_HOME set?)"; exit 1; }
 	@mkdir -p $(SYNTH_OUT)/$(2)
-	@rm -f $(SYNTH_OUT)/$(2)/*.rpt $(SYNTH_OUT)/$(2)/removed.txt $(SYNTH_OUT)/$(2)/netlist.v $(SYNTH_OUT)/$(2)/synth.log
+	@rm -rf $(SYNTH_OUT)/$(2)/*.rpt $(SYNTH_OUT)/$(2)/removed.txt $(SYNTH_OUT)/$(2)/netlist.v $(SYNTH_OUT)/$(2)/synth.log \
+	  $(SYNTH_OUT)/$(2)/stages
 	@echo "synth: $(1) $(4) in $(SYNTH_OUT)/$(2)"
 	@$(SYNTH) tools/synth.tcl top=$(1) out=$(SYNTH_OUT)/$(2) sdc=$(SYNTH_SDC) \
 	  threads=$(SYNTH_THREADS) $(addprefix lib=,$(SYNTH_LIBS)) \

@@ -112,8 +112,9 @@ set_design_rules -same_polarity
 read_sdc $sdc
 
 # BUILD
+# The stages folder gives the equivalence checker the steps between source and gates
 file mkdir $out
-synthesize -removed $out/removed.txt
+synthesize -removed $out/removed.txt -stages $out/stages
 
 # REPORTS
 report_results > $out/results.rpt
