@@ -33,9 +33,7 @@ module cal_tb
   end
 
   // DEVICE UNDER TEST
-  cal_top #(
-      .ILM_ENTRIES(ILM_ENTRIES)
-  ) u_dut (
+  cal_top u_dut (
       .clk(clk),
       .rst(ctl.rst),
       .in_valid(in_bus.valid),
@@ -86,6 +84,12 @@ module cal_tb
       .s_axi_rresp(axi_bus.rresp),
       .irq(irq)
   );
+
+  // A netlist is built at one size and keeps no parameter, so the size is set apart from the
+  // instance and left out for a netlist.
+`ifndef CAL_TB_NETLIST
+  defparam u_dut.ILM_ENTRIES = ILM_ENTRIES;
+`endif
 
   assign ctl.irq = irq;
 
