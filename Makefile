@@ -260,3 +260,4 @@ mutants:
 include dv/tb/targets.mk
 include dv/tb/txn_targets.mk
 include dv/tb/random.mk
+include tools/gate.mk
