@@ -4,7 +4,7 @@ module cal_reset_tb;
 
   localparam int unsigned SEGMENTS = 4;
   localparam int unsigned RESET_CYCLES = 16;
-  localparam int unsigned CHECK_CYCLES = 2000;  // past the end of the ILM clear sweep
+  localparam int unsigned CHECK_CYCLES = 2000;  // past the clear sweep at 4,096 entries
   localparam int unsigned READ_LIMIT = 64;
   localparam int unsigned HALF_PERIOD = 5;
   localparam int unsigned INPUT_DELAY = 1;
@@ -13,65 +13,65 @@ module cal_reset_tb;
   localparam logic [31:0] ETYPE_RESET = 32'h0000_8847;
   localparam logic [1:0] RESP_OKAY = 2'b00;
 
-  logic                  clk;
-  logic                  rst;
+  logic                       clk;
+  logic                       rst;
 
-  logic [  SEGMENTS-1:0] in_valid;
-  logic [  SEGMENTS-1:0] in_start;
-  logic [  SEGMENTS-1:0] in_end;
-  logic [         19:0] in_empty;
-  logic [  SEGMENTS-1:0] in_error;
-  logic [          7:0] in_port;
-  logic [       1023:0] in_data;
+  logic        [SEGMENTS-1:0] in_valid;
+  logic        [SEGMENTS-1:0] in_start;
+  logic        [SEGMENTS-1:0] in_end;
+  logic        [        19:0] in_empty;
+  logic        [SEGMENTS-1:0] in_error;
+  logic        [         7:0] in_port;
+  logic        [      1023:0] in_data;
 
-  logic [  SEGMENTS-1:0] out_valid;
-  logic [  SEGMENTS-1:0] out_start;
-  logic [  SEGMENTS-1:0] out_end;
-  logic [         19:0] out_empty;
-  logic [  SEGMENTS-1:0] out_error;
-  logic [          7:0] out_port;
-  logic [       1023:0] out_data;
-  logic [         63:0] out_nh;
-  logic [         31:0] out_ttl;
-  logic [  SEGMENTS-1:0] out_ttl_valid;
-  logic                  out_ready;
+  logic        [SEGMENTS-1:0] out_valid;
+  logic        [SEGMENTS-1:0] out_start;
+  logic        [SEGMENTS-1:0] out_end;
+  logic        [        19:0] out_empty;
+  logic        [SEGMENTS-1:0] out_error;
+  logic        [         7:0] out_port;
+  logic        [      1023:0] out_data;
+  logic        [        63:0] out_nh;
+  logic        [        31:0] out_ttl;
+  logic        [SEGMENTS-1:0] out_ttl_valid;
+  logic                       out_ready;
 
-  logic [  SEGMENTS-1:0] punt_valid;
-  logic [  SEGMENTS-1:0] punt_start;
-  logic [  SEGMENTS-1:0] punt_end;
-  logic [         19:0] punt_empty;
-  logic [  SEGMENTS-1:0] punt_error;
-  logic [          7:0] punt_port;
-  logic [       1023:0] punt_data;
-  logic [         15:0] punt_cause;
-  logic                  punt_ready;
+  logic        [SEGMENTS-1:0] punt_valid;
+  logic        [SEGMENTS-1:0] punt_start;
+  logic        [SEGMENTS-1:0] punt_end;
+  logic        [        19:0] punt_empty;
+  logic        [SEGMENTS-1:0] punt_error;
+  logic        [         7:0] punt_port;
+  logic        [      1023:0] punt_data;
+  logic        [        15:0] punt_cause;
+  logic                       punt_ready;
 
-  logic                  s_axi_awvalid;
-  logic                  s_axi_awready;
-  logic [         11:0] s_axi_awaddr;
-  logic [          2:0] s_axi_awprot;
-  logic                  s_axi_wvalid;
-  logic                  s_axi_wready;
-  logic [         31:0] s_axi_wdata;
-  logic [          3:0] s_axi_wstrb;
-  logic                  s_axi_bvalid;
-  logic                  s_axi_bready;
-  logic [          1:0] s_axi_bresp;
-  logic                  s_axi_arvalid;
-  logic                  s_axi_arready;
-  logic [         11:0] s_axi_araddr;
-  logic [          2:0] s_axi_arprot;
-  logic                  s_axi_rvalid;
-  logic                  s_axi_rready;
-  logic [         31:0] s_axi_rdata;
-  logic [          1:0] s_axi_rresp;
-  logic                  irq;
+  logic                       s_axi_awvalid;
+  logic                       s_axi_awready;
+  logic        [        11:0] s_axi_awaddr;
+  logic        [         2:0] s_axi_awprot;
+  logic                       s_axi_wvalid;
+  logic                       s_axi_wready;
+  logic        [        31:0] s_axi_wdata;
+  logic        [         3:0] s_axi_wstrb;
+  logic                       s_axi_bvalid;
+  logic                       s_axi_bready;
+  logic        [         1:0] s_axi_bresp;
+  logic                       s_axi_arvalid;
+  logic                       s_axi_arready;
+  logic        [        11:0] s_axi_araddr;
+  logic        [         2:0] s_axi_arprot;
+  logic                       s_axi_rvalid;
+  logic                       s_axi_rready;
+  logic        [        31:0] s_axi_rdata;
+  logic        [         1:0] s_axi_rresp;
+  logic                       irq;
 
-  int unsigned           errors;
-  bit                    idle_unknown;
-  int unsigned           fault_cycles[string];
-  int unsigned           first_fault[string];
-  int unsigned           other_unknown[string];
+  int unsigned                errors;
+  bit                         idle_unknown;
+  int unsigned                fault_cycles  [string];
+  int unsigned                first_fault   [string];
+  int unsigned                other_unknown [string];
 
   // CLOCK
   initial begin
@@ -167,25 +167,27 @@ module cal_reset_tb;
   endtask
 
   task automatic expect_zero(string name, logic [SEGMENTS-1:0] value, int unsigned cycle);
-    if (value !== '0) fail($sformatf("reset cycle %0d: %s is %b, the specification gives 0", cycle, name, value));
+    if (value !== '0)
+      fail($sformatf("reset cycle %0d: %s is %0b, the specification gives 0", cycle, name, value));
   endtask
 
   // A fault fails once and is then only counted, so a stuck output cannot flood the log
   task automatic flag(string name, string text, int unsigned cycle);
     if (!fault_cycles.exists(name)) begin
       fault_cycles[name] = 0;
-      first_fault[name] = cycle;
+      first_fault[name]  = cycle;
       fail($sformatf("cycle %0d after reset: %s", cycle, text));
     end
     fault_cycles[name]++;
   endtask
 
   task automatic expect_known(string name, logic [SEGMENTS-1:0] value, int unsigned cycle);
-    if ($isunknown(value)) flag({name, " unknown"}, $sformatf("control output %s is %b", name, value), cycle);
+    if ($isunknown(value))
+      flag({name, " unknown"}, $sformatf("control output %s is %0b", name, value), cycle);
   endtask
 
   task automatic expect_idle(string name, logic [SEGMENTS-1:0] value, int unsigned cycle);
-    if (value !== '0) flag({name, " set"}, $sformatf("%s is %b with nothing sent in", name, value), cycle);
+    if (value !== '0) flag({name, " set"}, $sformatf("%s is %0b with nothing sent in", name, value), cycle);
   endtask
 
   // Outputs whose fields are meaningful only under a valid are counted, not failed
@@ -292,8 +294,13 @@ module cal_reset_tb;
         if (!read_taken || read_done)
           fail($sformatf("cycle %0d after reset: s_axi_rvalid without a read", cycle - RESET_CYCLES));
         else if (s_axi_rdata !== ETYPE_RESET || s_axi_rresp !== RESP_OKAY)
-          fail($sformatf("first read after reset: ETYPE 0x%h resp %b, expected 0x%h resp %b", s_axi_rdata,
-                         s_axi_rresp, ETYPE_RESET, RESP_OKAY));
+          fail($sformatf(
+               "first read after reset: ETYPE 0x%h resp %b, expected 0x%h resp %b",
+               s_axi_rdata,
+               s_axi_rresp,
+               ETYPE_RESET,
+               RESP_OKAY
+               ));
         read_done = 1'b1;
       end
       if (s_axi_arvalid && s_axi_arready === 1'b1) begin
@@ -301,18 +308,29 @@ module cal_reset_tb;
         read_accepted = 1'b1;
       end
       if (!read_done && ++read_wait > READ_LIMIT) begin
-        fail($sformatf("the read of ETYPE issued in the first cycle after reset got no response in %0d cycles",
-                       READ_LIMIT));
+        fail($sformatf(
+             "the read of ETYPE issued in the first cycle after reset got no response in %0d cycles",
+             READ_LIMIT
+             ));
         read_done = 1'b1;
       end
     end
 
     // SUMMARY
     foreach (fault_cycles[name])
-      $display("reset_check: %s in %0d cycles from cycle %0d after reset", name, fault_cycles[name], first_fault[name]);
+    $display(
+        "reset_check: %s in %0d cycles from cycle %0d after reset",
+        name,
+        fault_cycles[name],
+        first_fault[name]
+    );
     foreach (other_unknown[name])
-      $display("reset_check: %s (not a control output) unknown in %0d of %0d cycles", name, other_unknown[name],
-               CHECK_CYCLES);
+    $display(
+        "reset_check: %s (not a control output) unknown in %0d of %0d cycles",
+        name,
+        other_unknown[name],
+        CHECK_CYCLES
+    );
     if (errors == 0) $display("PASS reset_check");
     else $display("reset_check: %0d errors", errors);
     $finish;
