@@ -5,8 +5,12 @@ streams on one 1,024-bit segmented bus, looks up each frame's top label in a dir
 label map (ILM) of 65,536 entries, swaps, pushes or pops labels, and hands the frames to the traffic
 manager on a bus of the same kind. Frames that need software leave on a punt port. Software updates
 the ILM in transactions that take effect from an exact packet sequence number. The target is ASAP7
-at 533 MHz. The specification is [doc/interface.rst](doc/interface.rst) and the design review record
-is [doc/design_review.rst](doc/design_review.rst).
+at 533 MHz.
+
+This is release 1.0 of the block. The specification is [doc/interface.rst](doc/interface.rst), the
+verification plan [doc/verification.rst](doc/verification.rst) and the design review record
+[doc/design_review.rst](doc/design_review.rst). The tools that run each step are named in
+[tools/](tools/README.rst).
 
 ```
              +-----------+  beats   +-------------+  beats   +-----------+  out_*
@@ -25,27 +29,48 @@ is [doc/design_review.rst](doc/design_review.rst).
               seq, epoch +--------------------------+  status     +-----------------+
 ```
 
+## Ports and configuration
+
+The top level is `cal_top` in [rtl/cal_top.sv](rtl/cal_top.sv), with flat ports. The file list of the
+shipped build is [rtl/cal_rtl.f](rtl/cal_rtl.f). Every port is synchronous to `clk`.
+
+| ports | direction | what they carry |
+|---|---|---|
+| `clk`, `rst` | in | one clock and one synchronous active-high reset |
+| `in_*` | in | segmented input bus: four 32-byte segments with valid, start, end, empty, error and source port |
+| `out_*`, `out_ready` | out, ready in | main output with the same fields, plus next hop and IP TTL metadata |
+| `punt_*`, `punt_ready` | out, ready in | punt port with the same fields, plus the punt cause |
+| `s_axi_*` | slave | AXI4-Lite, 12-bit address, 32-bit data |
+| `irq` | out | sticky cause interrupt |
+
+| parameter | default | meaning |
+|---|---|---|
+| `ILM_ENTRIES` | 65,536 | ILM entries, a power of two from 4,096 to 65,536 |
+
+The register map and the command words are in the specification, and software includes the
+generated header [sw/cal_regs.h](sw/cal_regs.h).
+
 ## Features
 
 - Segmented input bus with two frame starts a beat, contract checking at the input (end without
   start, error outside a frame, third start, start or short segment inside a frame) with hunting.
-- Admission with data buffer, frames-in-flight and key FIFO reservation; sequence number, epoch and
-  block base bound when the header has been parsed.
+- Admission with data buffer, frames-in-flight and key FIFO reservation. The sequence number, epoch
+  and block base are bound when the header has been parsed.
 - Header parse across segments and beats: two VLAN tags, EtherType match, label stack to depth four.
 - Two lookup pipes by sequence parity, key FIFOs with a reserved write slot every 16 cycles, index and
   range checks, result FIFOs and an ordered merge.
 - Two ILM replicas of fakeram7_2048x39 columns (control words and two slots), slot selection by the
   frame's epoch, registered address and read data.
-- Transactions: BLOCK, STAGE, COMMIT and ABORT through a 16-entry command FIFO; commit at an exact
-  sequence boundary; retire pass overlapping the next transaction with fold; 256-entry limit,
-  poisoning and abort; clear sweep after reset.
-- Editor: SWAP, SWAP_PUSH1, SWAP_PUSH2, POP above and of the bottom label with TTL and TC by uniform
-  or pipe mode; byte realignment across segments and beats with two frames a beat; a packer with at
-  most two starts a beat and output ready.
-- Exception attribution with one cause per discarded or punted frame, 64-bit counters, sticky first
-  cause and interrupt, and a 128-beat punt queue with per-frame release and rollback.
-- AXI4-Lite register block; the C register header [sw/cal_regs.h](sw/cal_regs.h) is generated from
-  the RTL package by `sw/gen_regs.py`.
+- Transactions: BLOCK, STAGE, COMMIT and ABORT through a 16-entry command FIFO. A commit takes
+  effect at an exact sequence boundary, and its retire pass overlaps the next transaction with fold.
+  Transactions hold up to 256 entries, with poisoning and abort, and a clear sweep runs after reset.
+- Editor: SWAP, SWAP_PUSH1, SWAP_PUSH2, and POP above and of the bottom label, with TTL and TC by
+  uniform or pipe mode. Bytes are realigned across segments and beats with two frames a beat, and a
+  packer sends at most two starts a beat under output ready.
+- Exception attribution with one cause per discarded or punted frame, 64-bit counters, a sticky first
+  cause in input order with interrupt, and a 128-beat punt queue with per-frame release and rollback.
+- AXI4-Lite register block. The C register header is generated from the RTL package by
+  `sw/gen_regs.py`, and `make lint` fails when the committed header differs from its output.
 
 ## Running
 
@@ -57,22 +82,28 @@ make -k coverage formal mutants
 ```
 
 `.ci/run` installs what the checks need (tshark from Debian, Scapy from PyPI in a virtual
-environment under `build/`) and runs it. The tools are named only in [tools/](tools/README.rst).
+environment under `build/`) and runs it. The other targets below run outside CI. `make model` needs
+Rumur (Debian package `rumur`), and the layout and gate-level targets need OpenROAD-flow-scripts in
+`FLOW_HOME`.
 
 | target | what it does |
 |---|---|
-| `lint` | Verilator `-Wall` and slang on the shipped build at 65,536 and 4,096 entries |
+| `lint` | Verilator `-Wall` and slang on the shipped build at 65,536 and 4,096 entries, and the register header check |
 | `elab` | synthesis lint: no latch, combinational loop, undriven or multiply driven net |
-| `test` | unit testbenches of the ingress and update engine, and every top-level test of `dv/tb/tests.txt`, in the simulator with assertions on and random initial state; tshark checks the output label stacks |
+| `test` | the reference model's own checks, unit testbenches of the ingress and update engine, and every top-level test of `dv/tb/tests.txt`, in the simulator with assertions on and random initial state; tshark checks the output label stacks |
 | `coverage` | the same tests in Verilator, line and branch coverage of `rtl/` |
-| `formal` | SymbiYosys proofs of commit atomicity and ordering at 16 entries |
-| `mutants` | the 30 rows of `dv/mutants/mutants.tsv`, each planted in a copy and run against its test |
-| `model` | the two Murphi models of the transaction protocol (outside CI) |
+| `formal` | SymbiYosys proofs at 16 entries and the editor buffer bounds (see [dv/formal/README.rst](dv/formal/README.rst)) |
+| `mutants` | the 30 rows of `dv/mutants/mutants.tsv` and the targeted rows of `dv/mutants/targeted.tsv`, deliberate test bugs each planted in a copy and run against its test |
+| `model` | the two Murphi models of the transaction protocol |
 | `throughput`, `latency`, `update-rate`, `commit-latency` | the target measurements, reported in `build/reports/` |
+| `random-long` | the random test on four seeds of about two million frames each |
 | `synth` | synthesis and timing of the whole block at 65,536 and 4,096 entries |
+| `pnr` | synthesis at 4,096 entries, then placement and routing of the whole block under the stock OpenROAD flow from [syn/config.mk](syn/config.mk) and [syn/cal_top.sdc](syn/cal_top.sdc); `pnr-units` lays out unit by unit from the same config |
+| `gate-sim`, `gate-reset` | the synthesized netlist at 4,096 entries in the simulator: one top-level test against the reference model, and reset from unknown values |
+| `equiv`, `equiv-synth` | the routed (or synthesized) netlist proved equal to the RTL at 4,096 entries |
 
 Most tests run the block at 4,096 entries, and the tests whose names end in `_full` run it at
-65,536.
+65,536. The layout runs the ILM at 4,096 entries, from the same config and SDC as every other run.
 
 ## Results
 
@@ -84,54 +115,69 @@ customer's. Throughput counts each frame's bus length plus 20 bytes of preamble 
 | throughput, every frame pushing two labels, 18 sizes from 64 to 9,216 bytes (64, 65, 89 included) | 400 Gb/s, no loss | 399.9 to 400.1 Gb/s delivered for 400.0 offered, no frame lost | `throughput` |
 | start of frame in to start of frame out, unblocked, same 18 sizes | at most 32 cycles | at most 20 cycles | `latency` |
 | queueing wait after four 9,216-byte frames, then 64-byte (89-byte) frames at full bus rate pushing two labels | reported, no target | at most 198 (191) cycles, no frame lost | `latency` |
-| slot writes under 400 Gb/s of 64-byte frames, transactions of 256, 4 and 1 entries | at least 10 M/s | 69.0, 56.8 and 32.0 M/s | `update-rate` |
+| slot writes under 400 Gb/s of 64-byte frames, transactions of 256, 4 and 1 entries | at least 10 M/s | 69.1, 56.8 and 32.0 M/s | `update-rate` |
 | commit effective after reaching the FIFO head with the previous transaction retired | at most 64 cycles | at most 11 cycles over 200 commits | `commit-latency` |
 | clear sweep after reset | `ILM_ENTRIES`/8 cycles | 512 cycles at 4,096 entries, 8,192 at 65,536 | `test` (`txn_sweep_length`) |
-| synthesis at 533 MHz (1,876 ps), ASAP7 slow corner, 65,536 entries | met | estimated slack +41 ps, 190,849 cells, 463 macros | `synth` |
-| the same at 4,096 entries | met | estimated slack +25 ps, 184,591 cells, 94 macros | `synth` |
+| synthesis at 533 MHz (1,876 ps), ASAP7 slow corner, 65,536 entries | met | estimated slack +18 ps, 192,633 cells, 463 macros | `synth` |
+| the same at 4,096 entries | met | estimated slack +33 ps, 184,542 cells, 94 macros | `synth` |
+| layout of the whole block at 4,096 entries, setup and hold at WC and BC | no negative slack | after global routing: WC setup +308 ps, hold +16 ps; BC setup +506 ps, hold +8 ps; 321,405 cells, 94 macros | `pnr` |
+| layout routing | every net routed, no router DRC violation | not met: 1 open net and 4,564 DRC violations (see known issues) | `pnr` |
 
 The update rate and the commit latency are measured at the ports. The rate is limited by the
 testbench's one-at-a-time register writes, so it is a lower bound, and the commit figure includes a
-register read, so it is an upper bound. The synthesis slack is the tool's estimate after buffering,
-not a sign-off figure.
+register read, so it is an upper bound. The synthesis slack is the tool's estimate after buffering.
+The layout slacks are those of the flow's reports after global routing, because detailed routing
+did not close and the flow stops there.
 
 Verification results, also on this tree:
 
 | check | result | make target |
 |---|---|---|
-| lint (Verilator `-Wall`, slang) at both sizes | clean | `lint` |
+| lint (Verilator `-Wall`, slang) at both sizes, register header | clean | `lint` |
 | synthesis lint | no latch, loop, undriven or multiply driven net | `elab` |
-| unit and top-level tests | all pass | `test` |
-| line and branch coverage of `rtl/` in Verilator | 99.6 % of line points, 99.5 % of branch points, 9 exclusions with reasons | `coverage` |
-| mutants (30 deliberate test bugs in copies) | 30 killed | `mutants` |
-| Murphi models of the transaction protocol | no error found | `model` |
-| commit atomicity and ordering at 16 entries | ordering, progress and atomicity proved by k-induction; command-level content bounded to depth 21; undefined operations miss, proved by k-induction | `formal` |
+| reference model checks, unit and top-level tests | all pass | `test` |
+| line and branch coverage of `rtl/` in Verilator | COVERAGE_LINE | `coverage` |
+| mutants (30 drawn and 1 targeted deliberate test bug, in copies) | MUTANTS_RESULT | `mutants` |
+| proofs at 16 entries, with reset in any cycle and refused pushes | full proofs of result order, progress, commit atomicity, defined operations, command FIFO order with the refusal rule, and committed content; `commit` bounded to depth 21 | `formal` |
+| editor punt buffer (8 segments) and event queue (8 events) | never exceeded, checked from reset to depth 11; a full punt buffer is reached | `formal` |
+| Murphi models of the transaction protocol | no error found (3,217,076 and 83,993 states) | `model` |
+| random test, four seeds | RANDOM_LONG | `random-long` |
+| synthesized netlist at 4,096 entries, `commit_traffic` against the model from unknown values | GATE_SIM | `gate-sim` |
+| synthesized netlist started from unknown values | GATE_RESET | `gate-reset` |
+| synthesized netlist against the RTL | EQUIV_SYNTH | `equiv-synth` |
+| netlist after global routing against the RTL | EQUIV_GRT | `equiv` |
 
 ## Known issues
 
-- Layout (`make pnr`) is not built. The block is about 185,000 cells at 4,096 entries, far past the
-  40,000 cells at which layout goes unit by unit, and neither the unit layouts, the equivalence check
-  of routed netlists nor the gate-level run from X has been done.
-- Hold is not timed by any target. One check by hand at the fast corner on the synthesized netlist
-  found two misses (bus inputs into their first flops by 8 ps, punt queue macro write data by
-  22 ps), which the router's hold repair is expected to fix but which no run has shown.
-- A commit whose boundary is latched one cycle early (in the cycle of the tag flip) gives the same
-  boundaries as the correct design in the top-level tests. The update engine's bound checker and its
-  unit testbench catch it, the top-level tests do not.
+- Routing of the layout does not close. `make pnr` leaves 4,564 router DRC violations and 1 open net
+  on this tree. A macro halo of 6 by 2 um left far fewer violations than the 2 by 2 um first tried,
+  so `syn/config.mk` keeps 6 by 2. Of the 4,563 markers,
+  4,470 lie within 0.5 um of the pin edge of a `fakeregfile_128x64` macro: 2,053 at the data buffer,
+  1,400 at the punt queue and 1,017 at the result FIFOs of the lookup scheduler. That macro carries
+  its signal pins on M4 every 0.144 um, 0.024 um from its own M4 supply rectangles, so a pin beside a
+  supply rectangle cannot be reached without a spacing violation. Laid out unit by unit
+  (`make pnr-units`), the editor, the register block and the ILM replica route clean. A register-file
+  macro with reachable pins is needed.
+- Because detailed routing does not close, the flow writes no routed netlist, and `make equiv` on it
+  cannot run. The netlist after global routing, which detailed routing does not change, is proved
+  equal to the RTL instead, as the table says.
+- The command-level commit rule (a frame reads the content committed before its number) is joined
+  from three full proofs (`fifo`, `content`, `atomic`) by an argument in
+  [dv/formal/README.rst](dv/formal/README.rst), not by one proof. The direct `commit` task is bounded
+  to depth 21. The 256-entry limit cannot be reached at 16 entries, so its refusal rests on
+  simulation.
+- The editor's punt buffer and event queue bounds are checked to depth 11 from reset, not proved for
+  all time. A fault that slows the event queue to two events a cycle is first caught at step 12.
+  Assertions guard both bounds in every test.
 - The Murphi pipeline model runs ten frames a run and checks deadlock, not progress under unbounded
-  traffic, so a command that never completes while traffic flows would go unseen. Neither model
-  covers the clear sweep, and the pipeline model leaves out BLOCK, refusals and the 256-entry limit.
-- The depth bounds of the editor's punt buffer (8 segments) and event queue (8 events) rest on an
-  exhaustive model of its steering rules and on simulation, not on a proof on the RTL. Assertions
-  guard both.
-- The proof that a frame reads what the commands committed before its number is bounded to depth 21,
-  which does not reach a lookup of committed content. That part rests on simulation, where the same
-  property runs as an assertion in every test. The proofs start from reset and do not cover a reset
-  in mid-run or refused pushes.
-- No test drives mostly punted short frames (33 to 40 bytes) at the full bus rate, which is where the
-  punt path is most loaded.
-- When several causes reach the sticky register in one cycle, the tests accept any cause the
-  specification's order allows for the frames involved, not only the exact one.
+  traffic. Neither model covers the clear sweep, and the pipeline model leaves out BLOCK, refusals
+  and the 256-entry limit.
+- `STICKY` is checked against the model's exact value after a clear or reset with no frame in flight.
+  After a clear under traffic, and in tests whose output stalls lose frames the model cannot see,
+  the tests accept any cause the model allows.
+- In the random test's epochs with random `out_ready`, the ports cannot show which frames were
+  refused at admission, so those epochs send no frame headed for drop, no MAC error and no contract
+  violation. No test holds back both outputs at once while punted frames arrive.
 - Most top-level tests run at 4,096 entries. Only the tests ending in `_full` run at 65,536.
 - The queueing wait after a jumbo burst (up to 198 cycles) is larger than the plan's estimate of
   about 46 cycles, because the measured burst is four MACs of queued short frames at the full bus
