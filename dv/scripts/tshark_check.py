@@ -82,7 +82,10 @@ def read_expected(path):
 def decode(frames, work, etype, tag_types):
     pcap = work / "frames.pcap"
     wrpcap(str(pcap), [data for _, _, data, _ in frames], linktype=1)
+    # Only the Ethernet, tag and label layers are read. The payload behind the stack is left
+    # undissected, because a fault in a deeper dissector can leave frame.protocols empty.
     command = ["tshark", "-n", "-r", str(pcap), "-T", "fields"]
+    command += ["--disable-protocol", "ip", "--disable-protocol", "ipv6"]
     command += ["-E", "separator=/t", "-E", "occurrence=a", "-E", "aggregator=,"]
     if etype != 0x8847:
         command += ["-d", "ethertype==0x%04x,mpls" % etype]
