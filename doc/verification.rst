@@ -98,8 +98,8 @@ Other checks
 - ``make formal`` runs the SymbiYosys proofs at 16 entries, with reset in any cycle and refused
   pushes (``dv/formal/README.rst``). Result order, progress, commit atomicity, defined operations,
   command FIFO order with the refusal rule and the committed content of the update engine are full
-  proofs. The last three together give the command-level commit rule by an argument written in that
-  README, not by one proof. The editor's punt buffer and event queue bounds are checked from reset
+  proofs. Command FIFO order, committed content and commit atomicity together give the command-level
+  commit rule by an argument written in that README, not by one proof. The editor's punt buffer and event queue bounds are checked from reset
   to depth 11.
 - ``make mutants`` plants each row of ``dv/mutants/mutants.tsv`` (deliberate test bugs) in a copy of
   the tree and runs its catching test. It also runs ``dv/mutants/targeted.tsv``, whose row T01
@@ -107,3 +107,23 @@ Other checks
   the scoreboard (``make mutants MUTANT_IDS=T01``), and ``txn_boundary_sweep`` kills it too.
 - ``make model`` runs the two Murphi models of the transaction protocol. They were broken on purpose
   to show that each check can fail, and each counterexample is a test (``txn_ce1`` to ``txn_ce8``).
+
+Netlist checks
+--------------
+
+These run outside CI, before a release.
+
+- ``make gate-sim`` runs ``commit_traffic`` on the synthesized netlist at 4,096 entries, from unknown
+  values in four states, against the reference model. The bound checkers look into the RTL's
+  hierarchy and are left out, while the scoreboard, the monitors, the interface assertions and the
+  tshark check all run.
+- ``make gate-reset`` starts the same netlist from unknown values and checks that every control
+  output (valid, start and end of both outputs, the AXI ready, valid and response outputs, and
+  ``irq``) is known in every cycle after reset ends. It then cuts ``irq`` from its driver in a copy of
+  the netlist and fails unless the check reports it.
+- ``make equiv`` proves the routed netlist equal to the RTL at 4,096 entries, with the macros compared
+  at their pins, and ``make equiv-synth`` does the same for the synthesized netlist. Only a verdict of
+  equivalence with exit 0 passes.
+- ``make pnr`` lays out the whole block at 4,096 entries and passes only with every net routed, no
+  router DRC violation and no negative setup or hold slack at the WC and BC corners.
+  ``syn/pnr_report.py`` reads the flow's reports and fails on a missing report or an unparsed line.

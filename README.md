@@ -137,15 +137,15 @@ Verification results, also on this tree:
 | synthesis lint | no latch, loop, undriven or multiply driven net | `elab` |
 | reference model checks, unit and top-level tests | all pass | `test` |
 | line and branch coverage of `rtl/` in Verilator | COVERAGE_LINE | `coverage` |
-| mutants (30 drawn and 1 targeted deliberate test bug, in copies) | MUTANTS_RESULT | `mutants` |
+| mutants (30 drawn and 1 targeted deliberate test bug, in copies) | 31 of 31 killed | `mutants` |
 | proofs at 16 entries, with reset in any cycle and refused pushes | full proofs of result order, progress, commit atomicity, defined operations, command FIFO order with the refusal rule, and committed content; `commit` bounded to depth 21 | `formal` |
 | editor punt buffer (8 segments) and event queue (8 events) | never exceeded, checked from reset to depth 11; a full punt buffer is reached | `formal` |
 | Murphi models of the transaction protocol | no error found (3,217,076 and 83,993 states) | `model` |
 | random test, four seeds | RANDOM_LONG | `random-long` |
-| synthesized netlist at 4,096 entries, `commit_traffic` against the model from unknown values | GATE_SIM | `gate-sim` |
-| synthesized netlist started from unknown values | GATE_RESET | `gate-reset` |
-| synthesized netlist against the RTL | EQUIV_SYNTH | `equiv-synth` |
-| netlist after global routing against the RTL | EQUIV_GRT | `equiv` |
+| synthesized netlist at 4,096 entries, `commit_traffic` against the model from unknown values | passes, 4,111 frames, tshark checked 3,921 forwarded frames | `gate-sim` |
+| synthesized netlist started from unknown values | every control output known in 2,000 cycles after reset, with idle inputs at 0 and at X; a copy with `irq` left unknown is reported | `gate-reset` |
+| synthesized netlist against the RTL | equivalent (exit 0), macros compared at their pins | `equiv-synth` |
+| netlist after global routing against the RTL | equivalent (exit 0), macros compared at their pins, tap cells left out | `equiv` |
 
 ## Known issues
 
@@ -178,6 +178,9 @@ Verification results, also on this tree:
 - In the random test's epochs with random `out_ready`, the ports cannot show which frames were
   refused at admission, so those epochs send no frame headed for drop, no MAC error and no contract
   violation. No test holds back both outputs at once while punted frames arrive.
+- After reset the data of every output segment and the port of punt segments stay unknown until
+  the first frame passes, in the RTL and in the netlist. The specification gives them meaning only on
+  valid segments (the port only on start segments), and every control output is known.
 - Most top-level tests run at 4,096 entries. Only the tests ending in `_full` run at 65,536.
 - The queueing wait after a jumbo burst (up to 198 cycles) is larger than the plan's estimate of
   about 46 cycles, because the measured burst is four MACs of queued short frames at the full bus
