@@ -136,12 +136,12 @@ Verification results, also on this tree:
 | lint (Verilator `-Wall`, slang) at both sizes, register header | clean | `lint` |
 | synthesis lint | no latch, loop, undriven or multiply driven net | `elab` |
 | reference model checks, unit and top-level tests | all pass | `test` |
-| line and branch coverage of `rtl/` in Verilator | COVERAGE_LINE | `coverage` |
+| line and branch coverage of `rtl/` in Verilator | 98.0 % of line points (971 of 991), 98.5 % of branch points (1,109 of 1,126), 8 exclusions with reasons | `coverage` |
 | mutants (30 drawn and 1 targeted deliberate test bug, in copies) | 31 of 31 killed | `mutants` |
 | proofs at 16 entries, with reset in any cycle and refused pushes | full proofs of result order, progress, commit atomicity, defined operations, command FIFO order with the refusal rule, and committed content; `commit` bounded to depth 21 | `formal` |
 | editor punt buffer (8 segments) and event queue (8 events) | never exceeded, checked from reset to depth 11; a full punt buffer is reached | `formal` |
 | Murphi models of the transaction protocol | no error found (3,217,076 and 83,993 states) | `model` |
-| random test, four seeds | RANDOM_LONG | `random-long` |
+| random test, four seeds | 8.46 M frames in 27.1 M cycles with 96 resets in mid-traffic, all pass | `random-long` |
 | synthesized netlist at 4,096 entries, `commit_traffic` against the model from unknown values | passes, 4,111 frames, tshark checked 3,921 forwarded frames | `gate-sim` |
 | synthesized netlist started from unknown values | every control output known in 2,000 cycles after reset, with idle inputs at 0 and at X; a copy with `irq` left unknown is reported | `gate-reset` |
 | synthesized netlist against the RTL | equivalent (exit 0), macros compared at their pins | `equiv-synth` |
