@@ -1,6 +1,7 @@
 // Bound checker for the update engine's internal state: sequencer, read-modify-write, logs and passes.
 module cal_update_state_chk
   import cal_pkg::*;
+  import cal_update_states_pkg::*;
 #(
     parameter int unsigned ILM_ENTRIES = ILM_ENTRIES_MAX,
     localparam int unsigned INDEX_W = $clog2(ILM_ENTRIES),
@@ -63,32 +64,6 @@ module cal_update_state_chk
   localparam int unsigned NIBBLE_W = $clog2(CTRL_PER_WORD);
   localparam int unsigned CTRL_WORDS = ILM_ENTRIES / CTRL_PER_WORD;
   localparam logic [TXN_COUNT_W-1:0] LIMIT = TXN_COUNT_W'(TXN_MAX_ENTRIES);
-
-  // State encodings of the engine
-  localparam logic [2:0] SEQ_SWEEP = 3'd0;
-  localparam logic [2:0] SEQ_IDLE = 3'd1;
-  localparam logic [2:0] SEQ_DECODE = 3'd2;
-  localparam logic [2:0] SEQ_CHECK = 3'd3;
-  localparam logic [2:0] SEQ_STAGE = 3'd4;
-  localparam logic [2:0] SEQ_COMMIT = 3'd5;
-  localparam logic [2:0] SEQ_ABORT_WAIT = 3'd6;
-  localparam logic [2:0] SEQ_ABORT = 3'd7;
-  localparam logic [2:0] RMW_IDLE = 3'd2;
-  localparam logic [2:0] RMW_MODIFY = 3'd3;
-  localparam logic [2:0] RMW_WRITE = 3'd4;
-  localparam logic [1:0] RMW_OP_STAGE = 2'd0;
-  localparam logic [1:0] RMW_OP_RETIRE = 2'd1;
-  localparam logic [1:0] RMW_OP_ABORT = 2'd2;
-  localparam logic [2:0] PASS_IDLE = 3'd0;
-  localparam logic [2:0] PASS_FETCH = 3'd1;
-  localparam logic [2:0] PASS_REQUEST = 3'd2;
-  localparam logic [2:0] PASS_WAIT = 3'd3;
-  localparam logic [2:0] PASS_DRAIN = 3'd4;
-  localparam logic [2:0] PASS_DONE = 3'd5;
-  localparam logic [1:0] COMMIT_IDLE = 2'd0;
-  localparam logic [1:0] COMMIT_LATCH = 2'd1;
-  localparam logic [1:0] COMMIT_WAIT = 2'd2;
-  localparam logic [1:0] COMMIT_RETIRE = 2'd3;
 
   logic rmw_busy;
   logic open_tag;

@@ -63,3 +63,4 @@ content: prep -top cal_formal_content
 rtl rtl
 dv/models dv/models
 dv/formal dv/formal
+dv/checkers/cal_update_states_pkg.sv dv/checkers/cal_update_states_pkg.sv

@@ -1,6 +1,7 @@
 // Proof harness around the update engine alone, for the content the commands commit.
 module cal_formal_content
   import cal_pkg::*;
+  import cal_update_states_pkg::*;
 #(
     parameter int unsigned ILM_ENTRIES = 16,
     parameter bit          INVARIANTS  = 1'b1  // clear for a bounded run of the property alone
@@ -35,35 +36,6 @@ module cal_formal_content
   localparam logic [LABEL_W-1:0] FIRST_LABEL = LABEL_W'(RESERVED_LABELS);
   localparam logic [TXN_COUNT_W-1:0] LIMIT = TXN_COUNT_W'(TXN_MAX_ENTRIES);
   localparam logic [TXN_COUNT_W-1:0] ENTRIES = TXN_COUNT_W'(ILM_ENTRIES);
-
-  // The encodings below mirror the engine's state registers, which the invariants read. They must
-  // follow any change of those encodings.
-  localparam logic [2:0] SEQ_SWEEP = 3'd0;
-  localparam logic [2:0] SEQ_IDLE = 3'd1;
-  localparam logic [2:0] SEQ_DECODE = 3'd2;
-  localparam logic [2:0] SEQ_CHECK = 3'd3;
-  localparam logic [2:0] SEQ_STAGE = 3'd4;
-  localparam logic [2:0] SEQ_COMMIT = 3'd5;
-  localparam logic [2:0] SEQ_ABORT_WAIT = 3'd6;
-  localparam logic [2:0] SEQ_ABORT = 3'd7;
-  localparam logic [2:0] RMW_SWEEP = 3'd0;
-  localparam logic [2:0] RMW_DRAIN = 3'd1;
-  localparam logic [2:0] RMW_IDLE = 3'd2;
-  localparam logic [2:0] RMW_MODIFY = 3'd3;
-  localparam logic [2:0] RMW_WRITE = 3'd4;
-  localparam logic [1:0] RMW_OP_STAGE = 2'd0;
-  localparam logic [1:0] RMW_OP_RETIRE = 2'd1;
-  localparam logic [1:0] RMW_OP_ABORT = 2'd2;
-  localparam logic [2:0] PASS_IDLE = 3'd0;
-  localparam logic [2:0] PASS_FETCH = 3'd1;
-  localparam logic [2:0] PASS_REQUEST = 3'd2;
-  localparam logic [2:0] PASS_WAIT = 3'd3;
-  localparam logic [2:0] PASS_DRAIN = 3'd4;
-  localparam logic [2:0] PASS_DONE = 3'd5;
-  localparam logic [1:0] COMMIT_IDLE = 2'd0;
-  localparam logic [1:0] COMMIT_LATCH = 2'd1;
-  localparam logic [1:0] COMMIT_WAIT = 2'd2;
-  localparam logic [1:0] COMMIT_RETIRE = 2'd3;
 
   cal_ilm_wr_if ilm_wr0 ();
   cal_ilm_wr_if ilm_wr1 ();

@@ -1,6 +1,7 @@
 // Proof harness around the lookup scheduler, both ILM replicas and the update engine.
 module cal_formal_top
   import cal_pkg::*;
+  import cal_update_states_pkg::*;
 #(
     parameter int unsigned ILM_ENTRIES    = 16,
     parameter bit          RTL_ENGINE     = 1'b1,
@@ -1059,19 +1060,6 @@ module cal_formal_top
   // The watched frame must find exactly what the replica image gave its epoch when the frame was
   // numbered. The invariants carry the frame through its pipe and the image through each
   // replica's write queue, and tie the engine's commit state to frames that have yet to read.
-  // The encodings below mirror the engine's state registers, which the invariants read. They must
-  // follow any change of those encodings.
-  localparam logic [2:0] RMW_SWEEP = 3'd0;
-  localparam logic [2:0] RMW_DRAIN = 3'd1;
-  localparam logic [2:0] RMW_IDLE = 3'd2;
-  localparam logic [2:0] RMW_MODIFY = 3'd3;
-  localparam logic [2:0] RMW_WRITE = 3'd4;
-  localparam logic [1:0] RMW_OP_STAGE = 2'd0;
-  localparam logic [2:0] PASS_IDLE = 3'd0;
-  localparam logic [2:0] SEQ_ABORT = 3'd7;
-  localparam logic [1:0] COMMIT_RETIRE = 2'd3;
-  localparam logic [1:0] COMMIT_LATCH = 2'd1;
-  localparam logic [1:0] COMMIT_WAIT = 2'd2;
   localparam int unsigned QUEUE_LEVEL_W = $clog2(WRITE_QUEUE_DEPTH + 1);
 
   // Fields a replica carries beside a RAM access

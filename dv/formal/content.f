@@ -11,4 +11,5 @@ rtl/update/cal_update_log.sv
 rtl/update/cal_update_pass.sv
 rtl/update/cal_update_rmw.sv
 rtl/update/cal_update_engine.sv
+dv/checkers/cal_update_states_pkg.sv
 dv/formal/cal_formal_content.sv

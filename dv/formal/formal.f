@@ -8,5 +8,6 @@ rtl/if/cal_cmd_if.sv
 -f rtl/common/common.f
 -f rtl/lookup/lookup.f
 -f dv/models/models.f
+dv/checkers/cal_update_states_pkg.sv
 dv/formal/cal_formal_writer.sv
 dv/formal/cal_formal_top.sv
