@@ -2,7 +2,9 @@
 module cal_ingress_contract
   import cal_pkg::*;
   import cal_ingress_pkg::*;
-(
+#(
+    parameter bit ONE_SEGMENT_FRAMES = 1'b0  // admit a frame that ends in its start segment
+) (
     input logic clk,
     input logic rst,
 
@@ -149,17 +151,18 @@ module cal_ingress_contract
         end
         starts = starts + 1'b1;
 
-        if (starts > START_CNT_W'(MAX_STARTS) || eop_q[s] || bad_q[s]) begin
+        if (starts > START_CNT_W'(MAX_STARTS) || (eop_q[s] && !ONE_SEGMENT_FRAMES) ||
+            bad_q[s]) begin
           contract_d   = contract_d + 1'b1;
           seg_cause[s] = CAUSE_CONTRACT;
           mode         = eop_q[s] ? TRACK_IDLE : TRACK_DROP;
         end else if ((admitted == '0) ? admit_first_ok : admit_second_ok) begin
           keep[s]               = 1'b1;
           admitted              = admitted + 1'b1;
-          pend                  = 1'b1;
+          pend                  = !eop_q[s];
           pend_job              = (admitted == ADMIT_W'(1)) ? JOB_A : JOB_B;
           job_d[pend_job].first = SEG_IDX_W'(s);
-          mode                  = TRACK_OPEN;
+          mode                  = eop_q[s] ? TRACK_IDLE : TRACK_OPEN;
         end else begin
           overflow_d   = overflow_d + 1'b1;
           seg_cause[s] = CAUSE_OVERFLOW;
