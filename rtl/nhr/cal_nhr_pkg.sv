@@ -153,6 +153,16 @@ package cal_nhr_pkg;
     logic [NHR_WINDOW_W-1:0]     bytes;    // byte 0 in bits 7:0
   } nhr_window_t;
 
+  // Data FIFO segment: the engine's segment with its abort marker, and the TTL metadata
+  typedef struct packed {
+    cal_pkg::cal_dseg_t dseg;
+    logic [TTL_W-1:0]   ttl;
+    logic               ttl_valid;
+  } nhr_dseg_t;
+
+  localparam int unsigned NHR_FRAMES_W = $clog2(NHR_FRAMES_MAX + 1);
+  localparam int unsigned NHR_RELEASE_W = 2;  // frame starts leaving the output a cycle, 0 to 2
+
   // Lookup request into a pipe
   typedef struct packed {
     logic [SEQ_W-1:0]  seq;

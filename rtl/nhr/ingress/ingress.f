@@ -1,0 +1,2 @@
+rtl/nhr/ingress/cal_nhr_ingress_window.sv
+rtl/nhr/ingress/cal_nhr_ingress.sv

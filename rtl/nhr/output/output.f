@@ -1,0 +1,1 @@
+rtl/nhr/output/cal_nhr_output.sv
