@@ -1,0 +1,2 @@
+dv/nhr/checkers/cal_nhr_output_chk.sv
+dv/nhr/checkers/cal_nhr_output_bind.sv
