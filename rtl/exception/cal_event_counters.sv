@@ -28,6 +28,9 @@ module cal_event_counters
   chunk_t [COUNTERS-1:0][CHUNKS-2:0] delayed [CHUNKS-1];
   logic   [   CNT_W-1:0]             value_q;
 
+  // Every select is in range, and a select past the last counter reads zero
+  logic   [2**SEL_W-1:0][ CNT_W-1:0] readable;
+
   // CHUNKS
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -76,11 +79,16 @@ module cal_event_counters
   end
 
   // READ PORT
+  always_comb begin
+    readable = '0;
+    readable[COUNTERS-1:0] = count;
+  end
+
   always_ff @(posedge clk) begin
     if (rst) begin
       value_q <= '0;
     end else begin
-      value_q <= count[sel];
+      value_q <= readable[sel];
     end
   end
 

@@ -12,7 +12,6 @@ module cal_exception
 
   localparam int unsigned STAGES = 4;
   localparam int unsigned INC_W = 4;
-  localparam int unsigned END_COUNT_W = $clog2(EVENTS + 1);
   localparam int unsigned OUTCOME_DEPTH = 8;
   localparam int unsigned OUTCOME_IDX_W = $clog2(OUTCOME_DEPTH);
   localparam int unsigned OUTCOME_PTR_W = OUTCOME_IDX_W + 1;
@@ -80,13 +79,7 @@ module cal_exception
   logic         [NUM_COUNTERS-1:0][    INC_W-1:0] increment_q;
 
   // FIRST CAUSE OF THE CYCLE
-  place_t                                         ended_q;
-  place_t       [        EVENTS:0]                ended_plus;
-  logic         [ END_COUNT_W-1:0]                ends_now;
   logic         [      EVENTS-1:0]                event_named;
-  logic                                           edit_valid;
-  cal_cause_e                                     edit_cause;
-  place_t                                         edit_seq;
 
   // COUNTERS
   // verilator lint_off UNUSEDSIGNAL
@@ -96,15 +89,14 @@ module cal_exception
   logic         [   COUNTER_W-1:0]                cnt_value_q;
 
   // STICKY FIRST CAUSE
-  logic                                           edit_valid_q;
-  cal_cause_e                                     edit_cause_q;
-  place_t                                         edit_seq_q;
-  logic                                           input_valid_q;
-  cal_cause_e                                     input_cause_q;
-  place_t                                         input_place_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // Read only by the bound checker, under the names it binds
+  place_t                                         ended_q;
   logic                                           pend_valid_q;
-  cal_cause_e                                     pend_cause_q;
   place_t                                         pend_place_q;
+  logic                                           edit_first;
+  logic                                           take_input;
+  // verilator lint_on UNUSEDSIGNAL
   logic                                           sticky_valid_q;
   cal_cause_e                                     sticky_cause_q;
 
@@ -264,54 +256,12 @@ module cal_exception
   end
 
   // FIRST CAUSE OF THE CYCLE
-  // Every admitted frame ends at the editor once and in number order, so a count of the ends gives
-  // the number of each. Only a frame forwarded whole names no cause, which is known from the event
-  // alone, so the number is picked without waiting for the punt outcome.
-  always_comb begin
-    for (int k = 0; k <= EVENTS; k++) begin
-      ended_plus[k] = ended_q + PLACE_W'(k);
-    end
-  end
-
+  // Only a frame forwarded whole names no cause, which is known from the event alone, so the
+  // number is picked without waiting for the punt outcome.
   always_comb begin
     for (int i = 0; i < EVENTS; i++) begin
       event_named[i] = event_now.ev[i].valid &&
           (event_now.ev[i].abort_kind != ABORT_NONE || event_now.ev[i].action != ACT_FORWARD);
-    end
-  end
-
-  always_comb begin
-    ends_now   = '0;
-    edit_valid = 1'b0;
-    edit_cause = CAUSE_NONE;
-    edit_seq   = ended_q;
-    for (int i = 0; i < EVENTS; i++) begin
-      if (!edit_valid && event_named[i]) begin
-        edit_valid = 1'b1;
-        edit_cause = event_cause[i];
-        edit_seq   = ended_plus[ends_now];
-      end
-      ends_now = ends_now + END_COUNT_W'(event_now.ev[i].valid);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      ended_q       <= '0;
-      edit_valid_q  <= 1'b0;
-      edit_cause_q  <= CAUSE_NONE;
-      edit_seq_q    <= '0;
-      input_valid_q <= 1'b0;
-      input_cause_q <= CAUSE_NONE;
-      input_place_q <= '0;
-    end else begin
-      ended_q       <= ended_plus[ends_now];
-      edit_valid_q  <= edit_valid;
-      edit_cause_q  <= edit_cause;
-      edit_seq_q    <= edit_seq;
-      input_valid_q <= event_now.input_valid;
-      input_cause_q <= event_now.input_cause;
-      input_place_q <= event_now.input_place;
     end
   end
 
@@ -340,67 +290,40 @@ module cal_exception
   assign stat.cnt_value = cnt_value_q;
 
   // STICKY FIRST CAUSE
-  // Input causes arrive in place order, so only the earliest since the clear is kept. It waits
-  // until every frame placed before it has ended, because any of those may still name a cause.
-  // Here ended_q counts the frames ended up to and including the beat in this stage.
-  place_t     [1:0] edit_gap;  // editor frame number minus the pending and the new place
-  place_t     [1:0] ended_gap;  // frames ended minus the pending and the new place
-  logic             pend_live;
-  logic             edit_first;
-  logic             candidate_valid;
-  cal_cause_e       candidate_cause;
-  place_t           candidate_place;
-  logic             candidate_reached;
-  logic             edit_before;
-  logic             take_input;
-  logic             armed;
-  logic             sticky_take;
+  logic [ EVENTS-1:0] event_end_valid;
+  logic [CAUSE_W-1:0] sticky_cause_bits;
 
-  assign edit_gap[0] = edit_seq_q - pend_place_q;
-  assign edit_gap[1] = edit_seq_q - input_place_q;
-  assign ended_gap[0] = ended_q - pend_place_q;
-  assign ended_gap[1] = ended_q - input_place_q;
-
-  // A clear drops the pending cause, which was named before it
-  assign pend_live = pend_valid_q && !stat.sticky_clear;
-  assign candidate_valid = pend_live || input_valid_q;
-  assign candidate_cause = pend_live ? pend_cause_q : input_cause_q;
-  assign candidate_place = pend_live ? pend_place_q : input_place_q;
-  assign candidate_reached = pend_live ? !ended_gap[0][PLACE_W-1] : !ended_gap[1][PLACE_W-1];
-  assign edit_before = pend_live ? edit_gap[0][PLACE_W-1] : edit_gap[1][PLACE_W-1];
-  assign edit_first = edit_valid_q && (!candidate_valid || edit_before);
-  assign take_input = candidate_valid && candidate_reached && !edit_first;
-
-  // A clear and a new cause in the same cycle leave the new cause held, so none is missed.
-  assign armed = stat.sticky_clear || !sticky_valid_q;
-  assign sticky_take = armed && (edit_first || take_input);
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      sticky_valid_q <= 1'b0;
-      sticky_cause_q <= CAUSE_NONE;
-    end else if (sticky_take) begin
-      sticky_valid_q <= 1'b1;
-      sticky_cause_q <= edit_first ? edit_cause_q : candidate_cause;
-    end else if (stat.sticky_clear) begin
-      sticky_valid_q <= 1'b0;
-      sticky_cause_q <= CAUSE_NONE;
+  always_comb begin
+    for (int i = 0; i < EVENTS; i++) begin
+      event_end_valid[i] = event_now.ev[i].valid;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      pend_valid_q <= 1'b0;
-      pend_cause_q <= CAUSE_NONE;
-      pend_place_q <= '0;
-    end else if (armed) begin
-      pend_valid_q <= candidate_valid && !edit_first && !candidate_reached;
-      pend_cause_q <= candidate_cause;
-      pend_place_q <= candidate_place;
-    end
-  end
+  cal_sticky_first #(
+      .ENDS   (EVENTS),
+      .CAUSE_W(CAUSE_W),
+      .PLACE_W(PLACE_W)
+  ) u_sticky (
+      .clk         (clk),
+      .rst         (rst),
+      .end_valid   (event_end_valid),
+      .end_named   (event_named),
+      .end_cause   (event_cause),
+      .input_valid (event_now.input_valid),
+      .input_cause (event_now.input_cause),
+      .input_place (event_now.input_place),
+      .clear       (stat.sticky_clear),
+      .sticky_valid(sticky_valid_q),
+      .sticky_cause(sticky_cause_bits),
+      .ended       (ended_q),
+      .pend_valid  (pend_valid_q),
+      .pend_place  (pend_place_q),
+      .edit_first  (edit_first),
+      .take_input  (take_input)
+  );
 
   assign stat.sticky_valid = sticky_valid_q;
+  assign sticky_cause_q = cal_cause_e'(sticky_cause_bits);
   assign stat.sticky_cause = sticky_cause_q;
 
 endmodule

@@ -17,7 +17,6 @@ module cal_regs
 
   localparam int unsigned ADDR_W = AXI_ADDR_W;
   localparam int unsigned DATA_W = AXI_DATA_W;
-  localparam int unsigned STRB_W = AXI_STRB_W;
   localparam int unsigned OPERAND_WORDS = 3;
   localparam int unsigned COUNTER_SEL_LSB = $clog2(COUNTER_STRIDE);
   localparam int unsigned COUNTER_SEL_W = $clog2(NUM_COUNTERS);
@@ -34,109 +33,59 @@ module cal_regs
       | (DATA_W'(PUNT_LOG2) << CONFIG_PUNT_LOG2_LSB)
       | (DATA_W'(TXN_LOG2) << CONFIG_TXN_LOG2_LSB);
 
-  typedef enum logic [1:0] {
-    RD_IDLE,
-    RD_SELECT,
-    RD_DATA,
-    RD_RESPOND
-  } read_state_e;
-
   // WRITE CHANNEL
-  logic                          serving_q;  // ready allowed, clear from reset
-  logic                          aw_held;
-  logic                          w_held;
-  logic        [     ADDR_W-1:2] aw_word_q;
-  logic        [     DATA_W-1:0] w_data_q;
-  logic        [     STRB_W-1:0] w_strb_q;
-  logic                          bvalid_q;
-  logic        [ AXI_RESP_W-1:0] bresp_q;
-  logic                          write_exec;
-  logic        [     ADDR_W-1:0] write_addr;
-  logic        [     DATA_W-1:0] strobe_mask;
-  logic        [     DATA_W-1:0] write_bits;
-  logic                          write_slverr;
-  logic                          push_accept;
-  logic                          push_refuse;
-  logic        [ERR_FLAGS_W-1:0] err_clear;
-  logic                          sticky_clear;
-  logic        [     DATA_W-1:0] write_old;
-  logic        [     DATA_W-1:0] write_new;
+  logic                   write_exec;
+  logic [     ADDR_W-1:0] write_addr;
+  logic [     DATA_W-1:0] strobe_mask;
+  logic [     DATA_W-1:0] write_bits;
+  logic                   write_slverr;
+  logic                   push_accept;
+  logic                   push_refuse;
+  logic [ERR_FLAGS_W-1:0] err_clear;
+  logic                   sticky_clear;
+  logic [     DATA_W-1:0] write_old;
+  logic [     DATA_W-1:0] write_new;
 
   // READ CHANNEL
-  read_state_e                   read_state;
-  logic        [     ADDR_W-1:0] ar_addr_q;
-  logic        [     DATA_W-1:0] rdata_q;
-  logic        [ AXI_RESP_W-1:0] rresp_q;
-  logic        [     DATA_W-1:0] read_data;
-  logic                          read_slverr;
-  logic                          capture_high;
-  logic                          in_counters;
-  logic        [     DATA_W-1:0] counter_high_q;
+  logic [     ADDR_W-1:0] ar_addr_q;
+  logic                   read_capture;
+  logic [     DATA_W-1:0] read_data;
+  logic                   read_slverr;
+  logic                   capture_high;
+  logic                   in_counters;
+  logic [     DATA_W-1:0] counter_high_q;
 
   // REGISTERS
-  logic        [    ETYPE_W-1:0] etype_q;
-  logic        [    ETYPE_W-1:0] tag_type0_q;
-  logic        [    ETYPE_W-1:0] tag_type1_q;
-  logic        [      TTL_W-1:0] pipe_ttl_q;
-  logic        [     DATA_W-1:0] operand_q                                     [OPERAND_WORDS];
-  logic        [     DATA_W-1:0] opcode_word_q;
-  logic                          push_q;
-  logic                          refused_q;
-  logic        [ERR_FLAGS_W-1:0] err_flags_q;
-  logic                          sticky_clear_q;
-  logic                          irq_enable_q;
-  logic                          irq_q;
-  logic        [     DATA_W-1:0] read_view_tag_types;
-  logic        [     DATA_W-1:0] read_view_irq_enable;
+  logic [    ETYPE_W-1:0] etype_q;
+  logic [    ETYPE_W-1:0] tag_type0_q;
+  logic [    ETYPE_W-1:0] tag_type1_q;
+  logic [      TTL_W-1:0] pipe_ttl_q;
+  logic [     DATA_W-1:0] operand_q            [OPERAND_WORDS];
+  logic [     DATA_W-1:0] opcode_word_q;
+  logic                   push_q;
+  logic                   refused_q;
+  logic [ERR_FLAGS_W-1:0] err_flags_q;
+  logic                   sticky_clear_q;
+  logic                   irq_enable_q;
+  logic                   irq_q;
+  logic [     DATA_W-1:0] read_view_tag_types;
+  logic [     DATA_W-1:0] read_view_irq_enable;
 
-  // READY AFTER RESET
-  // The ready outputs come from flops, so that no path runs from rst straight to a port. They are
-  // low from the first clock edge with rst high until one cycle after rst falls.
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      serving_q <= 1'b0;
-    end else begin
-      serving_q <= 1'b1;
-    end
-  end
-
-  // WRITE ADDRESS AND DATA HOLD
-  assign axi.awready = serving_q && !aw_held;
-  assign axi.wready  = serving_q && !w_held;
-  assign write_exec  = aw_held && w_held && !bvalid_q;
-  assign write_addr  = {aw_word_q, 2'b00};
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      aw_held   <= 1'b0;
-      w_held    <= 1'b0;
-      aw_word_q <= '0;
-      w_data_q  <= '0;
-      w_strb_q  <= '0;
-    end else begin
-      if (axi.awvalid && axi.awready) begin
-        aw_held   <= 1'b1;
-        aw_word_q <= axi.awaddr[ADDR_W-1:2];
-      end else if (write_exec) begin
-        aw_held <= 1'b0;
-      end
-      if (axi.wvalid && axi.wready) begin
-        w_held   <= 1'b1;
-        w_data_q <= axi.wdata;
-        w_strb_q <= axi.wstrb;
-      end else if (write_exec) begin
-        w_held <= 1'b0;
-      end
-    end
-  end
-
-  always_comb begin
-    for (int b = 0; b < STRB_W; b++) begin
-      strobe_mask[b*8+:8] = {8{w_strb_q[b]}};
-    end
-  end
-
-  assign write_bits = w_data_q & strobe_mask;
+  // AXI4-LITE SLAVE
+  cal_axil_slave u_slave (
+      .clk         (clk),
+      .rst         (rst),
+      .axi         (axi),
+      .write_exec  (write_exec),
+      .write_addr  (write_addr),
+      .strobe_mask (strobe_mask),
+      .write_bits  (write_bits),
+      .write_slverr(write_slverr),
+      .read_addr   (ar_addr_q),
+      .read_capture(read_capture),
+      .read_data   (read_data),
+      .read_slverr (read_slverr)
+  );
 
   // WRITE DECODE
   always_comb begin
@@ -167,22 +116,6 @@ module cal_regs
       end
     endcase
   end
-
-  // WRITE RESPONSE
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      bvalid_q <= 1'b0;
-      bresp_q  <= AXI_RESP_OKAY;
-    end else if (write_exec) begin
-      bvalid_q <= 1'b1;
-      bresp_q  <= write_slverr ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
-    end else if (axi.bready) begin
-      bvalid_q <= 1'b0;
-    end
-  end
-
-  assign axi.bvalid = bvalid_q;
-  assign axi.bresp  = bresp_q;
 
   // CONFIGURATION AND OPERANDS
   // Only the strobed bytes of the addressed register change
@@ -280,52 +213,15 @@ module cal_regs
   assign stat.sticky_clear = sticky_clear_q;
   assign irq               = irq_q;
 
-  // READ CHANNEL
-  // Reads take a fixed three cycles so that a counter selected from the held address has its
-  // value back from the exception unit before the data is registered.
-  assign axi.arready       = serving_q && (read_state == RD_IDLE);
-
+  // COUNTER HIGH WORD
   always_ff @(posedge clk) begin
     if (rst) begin
-      read_state     <= RD_IDLE;
-      ar_addr_q      <= '0;
-      rdata_q        <= '0;
-      rresp_q        <= AXI_RESP_OKAY;
       counter_high_q <= '0;
-    end else begin
-      case (read_state)
-        RD_IDLE: begin
-          if (axi.arvalid && axi.arready) begin
-            ar_addr_q  <= axi.araddr;
-            read_state <= RD_SELECT;
-          end
-        end
-        RD_SELECT: begin
-          read_state <= RD_DATA;
-        end
-        RD_DATA: begin
-          rdata_q    <= read_data;
-          rresp_q    <= read_slverr ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
-          read_state <= RD_RESPOND;
-          if (capture_high) begin
-            counter_high_q <= stat.cnt_value[2*DATA_W-1:DATA_W];
-          end
-        end
-        RD_RESPOND: begin
-          if (axi.rready) begin
-            read_state <= RD_IDLE;
-          end
-        end
-        default: begin
-          read_state <= RD_IDLE;
-        end
-      endcase
+    end else if (read_capture && capture_high) begin
+      counter_high_q <= stat.cnt_value[2*DATA_W-1:DATA_W];
     end
   end
 
-  assign axi.rvalid = (read_state == RD_RESPOND);
-  assign axi.rdata = rdata_q;
-  assign axi.rresp = rresp_q;
   assign stat.cnt_sel = ar_addr_q[COUNTER_SEL_LSB+:COUNTER_SEL_W];
 
   // READ DECODE

@@ -1,2 +1,3 @@
 rtl/regs/cal_regs_pkg.sv
+rtl/regs/cal_axil_slave.sv
 rtl/regs/cal_regs.sv
