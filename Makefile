@@ -21,17 +21,43 @@ MODEL_LIST := dv/models/models.f
 MACROS := fakeram7_2048x39 fakeregfile_128x64
 SIZES := 65536 4096
 
+# RESOLVER
+# The next-hop resolver is linted, elaborated and tested beside the engine, at its default size
+# and at the size of its tests and layout.
+NHR_TOP := cal_nhr_top
+NHR_LIST := rtl/nhr/cal_nhr.f
+NHR_UNITS := ingress hash lookup prot update output regs
+NHR_UNIT_LISTS := $(foreach unit,$(NHR_UNITS),rtl/nhr/$(unit)/$(unit).f)
+NHR_SIZES := full small
+NHR_PARAMS_full := NH_ENTRIES=16384 BUCKETS=16384 PATHS=4096
+NHR_PARAMS_small := NH_ENTRIES=4096 BUCKETS=4096 PATHS=2048
+
 # LINT
 VERILATOR ?= verilator
 SLANG ?= slang
 VERILATOR_WAIVERS := dv/lint/verilator.vlt
 SLANG_WAIVERS := dv/lint/slang.f
 LINT_OUT := $(BUILD)/lint
-LINT_RUNS := $(foreach size,$(SIZES),lint-verilator-$(size) lint-slang-$(size))
+LINT_RUNS := $(foreach size,$(SIZES),lint-verilator-$(size) lint-slang-$(size)) \
+  $(foreach size,$(NHR_SIZES),lint-nhr-verilator-$(size) lint-nhr-slang-$(size))
+
+$(filter lint-nhr-verilator-%,$(LINT_RUNS)): lint-nhr-verilator-%:
+	@mkdir -p $(LINT_OUT)
+	@$(VERILATOR) --lint-only -Wall --top-module $(NHR_TOP) $(addprefix -G,$(NHR_PARAMS_$*)) \
+	  $(VERILATOR_WAIVERS) -f $(NHR_LIST) -f $(MODEL_LIST) >$(LINT_OUT)/verilator-nhr-$*.log 2>&1 \
+	  || { cat $(LINT_OUT)/verilator-nhr-$*.log; echo "lint: Verilator failed on the resolver at $(NHR_PARAMS_$*)"; exit 1; }
+	@echo "lint: Verilator clean on the resolver at $(NHR_PARAMS_$*)"
+
+$(filter lint-nhr-slang-%,$(LINT_RUNS)): lint-nhr-slang-%:
+	@mkdir -p $(LINT_OUT)
+	@$(SLANG) -Werror --error-limit=0 --top $(NHR_TOP) $(addprefix -G ,$(NHR_PARAMS_$*)) \
+	  -f $(SLANG_WAIVERS) -f $(NHR_LIST) -f $(MODEL_LIST) >$(LINT_OUT)/slang-nhr-$*.log 2>&1 \
+	  || { cat $(LINT_OUT)/slang-nhr-$*.log; echo "lint: slang failed on the resolver at $(NHR_PARAMS_$*)"; exit 1; }
+	@echo "lint: slang clean on the resolver at $(NHR_PARAMS_$*)"
 
 # ELABORATION
 ELAB_OUT := $(BUILD)/elab
-ELAB_RUNS := $(addprefix elab-,$(SIZES))
+ELAB_RUNS := $(addprefix elab-,$(SIZES)) $(addprefix elab-nhr-,$(NHR_SIZES))
 
 # TESTS
 TEST_OUT := $(BUILD)/test
@@ -85,12 +111,12 @@ clean:
 # LINT
 
 lint: lint-lists lint-waivers lint-regs $(LINT_RUNS)
-	@echo "lint: clean at ILM_ENTRIES $(SIZES)"
+	@echo "lint: clean at ILM_ENTRIES $(SIZES), and the resolver at its $(NHR_SIZES) sizes"
 
 # A unit whose file list is missing fails here by name
 lint-lists:
 	@status=0; \
-	for list in $(RTL_LIST) $(UNIT_LISTS) $(MODEL_LIST); do \
+	for list in $(RTL_LIST) $(UNIT_LISTS) $(NHR_LIST) $(NHR_UNIT_LISTS) $(MODEL_LIST); do \
 	  if [ ! -f "$$list" ]; then echo "missing file list $$list"; status=1; continue; fi; \
 	  for file in $$(grep -v -e '^[[:space:]]*-' -e '^[[:space:]]*//' -e '^[[:space:]]*#' "$$list"); do \
 	    [ -f "$$file" ] || { echo "missing file $$file (listed in $$list)"; status=1; }; \
@@ -114,6 +140,17 @@ lint-regs:
 	@diff -u sw/cal_regs.h $(LINT_OUT)/cal_regs.h \
 	  || { echo "lint: sw/cal_regs.h differs from the output of sw/gen_regs.py"; exit 1; }
 
+# RESOLVER REGISTER HEADER
+# The resolver's header comes from the same generator and is checked with the engine's
+lint-regs: lint-nhr-regs
+
+.PHONY: lint-nhr-regs
+lint-nhr-regs:
+	@mkdir -p $(LINT_OUT)
+	@$(PYTHON) sw/gen_regs.py --block nhr --out $(LINT_OUT)/cal_nhr_regs.h
+	@diff -u sw/cal_nhr_regs.h $(LINT_OUT)/cal_nhr_regs.h \
+	  || { echo "lint: sw/cal_nhr_regs.h differs from the output of sw/gen_regs.py"; exit 1; }
+
 $(filter lint-verilator-%,$(LINT_RUNS)): lint-verilator-%:
 	@mkdir -p $(LINT_OUT)
 	@$(VERILATOR) --lint-only -Wall --top-module $(TOP) -GILM_ENTRIES=$* \
@@ -134,8 +171,11 @@ $(filter lint-slang-%,$(LINT_RUNS)): lint-slang-%:
 
 elab: lint-lists $(ELAB_RUNS)
 
-$(ELAB_RUNS): elab-%:
+$(filter-out elab-nhr-%,$(ELAB_RUNS)): elab-%:
 	@$(SYNTH_LINT) $(TOP) $(ELAB_OUT)/elab-$*.log $(MODEL_LIST) "$(MACROS)" ILM_ENTRIES=$* -- -f $(RTL_LIST)
+
+$(filter elab-nhr-%,$(ELAB_RUNS)): elab-nhr-%:
+	@$(SYNTH_LINT) $(NHR_TOP) $(ELAB_OUT)/elab-nhr-$*.log $(MODEL_LIST) "$(MACROS)" $(NHR_PARAMS_$*) -- -f $(NHR_LIST)
 
 # TESTS
 # Each test writes $(TEST_OUT)/<suite>/<name>.result and lets the others run.
@@ -261,3 +301,8 @@ include dv/tb/targets.mk
 include dv/tb/txn_targets.mk
 include dv/tb/random.mk
 include tools/gate.mk
+include dv/nhr/nhr.mk
+include dv/nhr/unit/unit.mk
+
+# The resolver's model checks, unit testbenches and top-level tests run under make test as well
+test: test-nhr unit-nhr

@@ -691,9 +691,9 @@ module cal_nhr_regs_tb;
     check_counters();
 
     if (errors == 0) begin
-      $display("TEST PASSED");
+      $display("PASS nhr_regs: every register, counter and STICKY check held");
     end else begin
-      $error("TEST FAILED with %0d errors", errors);
+      $error("FAIL nhr_regs: %0d errors", errors);
     end
     $finish;
   end
