@@ -212,7 +212,11 @@ The flow hash
 
 The hash parses the frame's header window and builds a 512-bit key, then computes CRC-32 over it. Only
 fields that lie wholly within the window and within the frame are used. A field that does not is left
-at zero, as are fields of groups that ``HASH_FIELDS`` disables.
+at zero, as are fields of groups that ``HASH_FIELDS`` disables. Each type, label (four bytes), address,
+protocol and flow label (four bytes) is a field of its own, and the two ports form one field of four
+bytes. A type or label that does not lie within the window ends the parse with kind NONE, and the key
+keeps the labels read before it. Fields enter the key in network byte order, their first byte in their
+top bits.
 
 Parsing:
 
@@ -223,10 +227,11 @@ Parsing:
   set, at most eight. Each label whose value is 16 or more goes into key label lane i (its position in
   the stack, 0 for the top). Labels below 16 leave their lane at zero. When a label of value 7 (the
   entropy label indicator) is found at position i below 7 and label i + 1 lies in the window, label
-  i + 1 is the entropy label. The key then holds the entropy label in lane 0, kind ENTROPY and nothing
-  else, whatever follows. An indicator with S set, or at position 7, is skipped as a reserved label.
-  After the label with S set, the payload's first nibble selects IPv4 (4) or IPv6 (6). Eight labels
-  without S end the parse with labels only.
+  i + 1 is the entropy label, whatever its value. The key then holds the entropy label in lane 0,
+  kind ENTROPY and nothing else, whatever follows. An indicator with S set, or at position 7, is
+  skipped as a reserved label. After the label with S set, the payload's first nibble selects IPv4 (4)
+  or IPv6 (6) when its byte lies within the window, and kind NONE otherwise. Eight labels without S
+  end the parse with labels only.
 - EtherType 0x0800 or 0x86DD: IPv4 or IPv6 follows the EtherType.
 - Any other EtherType: the destination and source MAC addresses (bytes 0 to 5 and 6 to 11) are used,
   with kind MAC.
@@ -259,7 +264,8 @@ and is not affected by ``HASH_FIELDS``.
 
 ``HASH_FIELDS`` groups: bit 0 labels (and the entropy rule), bit 1 addresses, bit 2 protocol and flow
 label, bit 3 ports, bit 4 MAC addresses. With bit 0 clear, labels are walked as usual but none goes into
-the key and the entropy rule does not apply.
+the key and the entropy rule does not apply. The other bits only clear their fields, so the protocol
+or next header still decides whether the ports are taken when bit 2 is clear.
 
 The CRC uses the polynomial 0x04C11DB7 with no reflection and no final inversion, starting from
 ``HASH_SEED``. For each key bit from 511 down to 0: ``f = crc[31] ^ key[i]``, ``crc = crc << 1``, and
@@ -349,13 +355,17 @@ stopped referencing may be reused only after a later commit, an empty one serves
 
 Protection commands. DOWN sets the group's down bit. UP clears it when the group's event flag is
 clear, and is otherwise refused with ``ERR_UP_REFUSED`` and changes nothing. Neither changes an
-event flag.
+event flag. Each waits until every earlier write has landed in both replicas, so it takes effect in
+command order with the table writes.
 
 Command timing. A command counts in ``CMD_STATUS`` level until it has taken effect: a stage or plain
 write until it has landed in both replicas, a DOWN or UP until the protection state shows it, a COMMIT
-until its boundary is latched, an ABORT until its abort has landed. A command that waits behind a
-COMMIT waits until that COMMIT has latched its boundary, and a STAGE of the next transaction waits
-until the boundary of the last commit has passed.
+until its boundary is latched, an ABORT until its abort has landed. The write queues report landing
+only as a whole, so a stage or plain write can go on counting after it has landed until both queues
+have drained, and the level can then exceed the FIFO depth, by at most 15. The level falls to zero
+only when every command has taken effect. A command that waits behind a COMMIT waits until that
+COMMIT has latched its boundary, and a STAGE of the next transaction waits until the boundary of the
+last commit has passed.
 
 A command pushed while the FIFO is full is refused with SLVERR and sets ``ERR_PUSH_FULL``, the
 transaction open after the FIFO's last command is poisoned, and every later push is refused until
