@@ -326,7 +326,7 @@ module cal_formal_content
   assign pass_log = u_engine.u_pass.which_log;
   assign pass_count = u_engine.u_pass.count;
   assign pass_issued = u_engine.u_pass.issued;
-  assign engine_newest = u_engine.u_seq.open_block ? u_engine.u_seq.open_base :
+  assign engine_newest = u_engine.u_decode.open_block ? u_engine.u_decode.open_base :
       u_engine.u_commit.epoch_base;
   assign engine_difference = {1'b0, current.label} - {1'b0, engine_newest};
 
@@ -424,7 +424,7 @@ module cal_formal_content
       if (sweeping) begin
         sweep_sequencer :
         assert (seq_state == SEQ_SWEEP && commit_state == COMMIT_IDLE && pass_state == PASS_IDLE &&
-            open_count == '0 && !u_engine.u_seq.open_block && !committed_tag && !log_sel &&
+            open_count == '0 && !u_engine.u_decode.open_block && !committed_tag && !log_sel &&
             !u_engine.u_seq.commit_ready);
         sweep_model :
         assert (!model_block && !model_any && !model_watched && !model_committed.live &&
@@ -439,7 +439,7 @@ module cal_formal_content
       if (seq_state == SEQ_SWEEP && !sweeping) begin
         sweep_left :
         assert (rmw_state == RMW_IDLE && commit_state == COMMIT_IDLE &&
-            pass_state == PASS_IDLE && open_count == '0 && !u_engine.u_seq.open_block &&
+            pass_state == PASS_IDLE && open_count == '0 && !u_engine.u_decode.open_block &&
             !model_block && !model_any && !model_watched && !u_engine.u_seq.commit_ready);
       end
       if (rmw_state == RMW_DRAIN) begin
@@ -483,22 +483,22 @@ module cal_formal_content
         current_is_head : assert (u_engine.head_valid && current == head);
       end
       if (seq_state == SEQ_DECODE || seq_state == SEQ_CHECK || seq_state == SEQ_STAGE) begin
-        newest_held : assert (u_engine.u_seq.newest_base == engine_newest);
+        newest_held : assert (u_engine.u_decode.newest_base == engine_newest);
       end
       if (seq_state == SEQ_CHECK || seq_state == SEQ_STAGE) begin
         checks_held :
-        assert (u_engine.u_seq.reserved == (current.label < FIRST_LABEL) &&
-            u_engine.u_seq.out_of_block == (engine_difference[LABEL_W] ||
+        assert (u_engine.u_decode.reserved == (current.label < FIRST_LABEL) &&
+            u_engine.u_decode.out_of_block == (engine_difference[LABEL_W] ||
                 (engine_difference[LABEL_W-1:INDEX_W] != '0)) &&
-            u_engine.u_seq.stage_index == engine_difference[INDEX_W-1:0]);
+            u_engine.u_decode.stage_index == engine_difference[INDEX_W-1:0]);
       end
       stage_with_rmw : assert ((seq_state == SEQ_STAGE) == (rmw_busy && rmw_op == RMW_OP_STAGE));
       if (seq_state == SEQ_STAGE) begin
         stage_held :
         assert (current.opcode == CMD_STAGE && !u_engine.u_seq.open_poisoned &&
-            !u_engine.u_seq.reserved && !u_engine.u_seq.out_of_block &&
-            rmw_index == u_engine.u_seq.stage_index &&
-            u_engine.u_rmw.op_slot == u_engine.u_seq.stage_slot &&
+            !u_engine.u_decode.reserved && !u_engine.u_decode.out_of_block &&
+            rmw_index == u_engine.u_decode.stage_index &&
+            u_engine.u_rmw.op_slot == u_engine.u_decode.stage_slot &&
             u_engine.u_rmw.op_at_limit == (open_count == LIMIT));
       end
       if (seq_state == SEQ_COMMIT) begin
@@ -518,8 +518,8 @@ module cal_formal_content
       // Model against the open transaction
       model_open :
       assert (model_poisoned == u_engine.u_seq.open_poisoned &&
-          model_block == u_engine.u_seq.open_block &&
-          (!model_block || model_base == u_engine.u_seq.open_base) &&
+          model_block == u_engine.u_decode.open_block &&
+          (!model_block || model_base == u_engine.u_decode.open_base) &&
           model_any == (open_count != '0) && model_committed_base == u_engine.u_commit.epoch_base);
       open_count_bound : assert (open_count <= ENTRIES);
       if (seq_state != SEQ_ABORT) begin

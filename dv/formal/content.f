@@ -6,6 +6,7 @@ rtl/if/cal_cmd_if.sv
 -f dv/models/models.f
 rtl/update/cal_update_cmd_fifo.sv
 rtl/update/cal_update_seq.sv
+rtl/update/cal_update_decode.sv
 rtl/update/cal_update_commit.sv
 rtl/update/cal_update_log.sv
 rtl/update/cal_update_pass.sv

@@ -2,20 +2,21 @@
 module cal_update_cmd_fifo
   import cal_pkg::*;
 #(
-    parameter int unsigned DEPTH = CMD_FIFO_DEPTH
+    parameter int unsigned DEPTH = CMD_FIFO_DEPTH,
+    parameter type CMD_T = cal_cmd_t
 ) (
-    input  logic                       clk,
-    input  logic                       rst,
-    input  logic                       push,
-    input  cal_cmd_t                   push_cmd,
-    input  logic                       refused,
-    output logic                       full,
-    output logic     [CMD_LEVEL_W-1:0] level,
-    output logic                       head_valid,
-    output cal_cmd_t                   head_cmd,
-    output logic                       head_poison,
-    input  logic                       pop,
-    output logic                       poison_open
+    input  logic                   clk,
+    input  logic                   rst,
+    input  logic                   push,
+    input  CMD_T                   push_cmd,
+    input  logic                   refused,
+    output logic                   full,
+    output logic [CMD_LEVEL_W-1:0] level,
+    output logic                   head_valid,
+    output CMD_T                   head_cmd,
+    output logic                   head_poison,
+    input  logic                   pop,
+    output logic                   poison_open
 );
 
   localparam int unsigned PTR_W = $clog2(DEPTH);
@@ -35,7 +36,7 @@ module cal_update_cmd_fifo
   // COMMANDS
   cal_fifo #(
       .DEPTH(DEPTH),
-      .WIDTH($bits(cal_cmd_t))
+      .WIDTH($bits(CMD_T))
   ) u_fifo (
       .clk      (clk),
       .rst      (rst),

@@ -57,11 +57,10 @@ module cal_update_engine
   logic [ENTRY_W-1:0] log_write_entry;
   logic [ILM_IDX_W-1:0] log_write_index;
   logic flip;
-  logic flip_block;
-  logic [LABEL_W-1:0] flip_base;
   logic abort_start;
   logic abort_done;
   logic abort_end;
+  logic clear_open;
   // verilator lint_off UNUSEDSIGNAL
   // Read only by the bound checker
   logic commit_wait;
@@ -70,11 +69,27 @@ module cal_update_engine
   logic abort_pass;
   logic [LABEL_W-1:0] epoch_base;
 
+  cal_cmd_t current;
+  logic decode;
+  logic is_nop;
+  logic is_stage;
+  logic is_commit;
+  logic is_abort;
+  logic is_local;
+  logic [ERR_FLAGS_W-1:0] stage_errors;
+  logic local_valid;
+  logic local_done;
+  logic [ERR_FLAGS_W-1:0] local_errors;
+  logic local_poison;
+  logic open_block;
+  logic [LABEL_W-1:0] open_base;
+
   assign wr_ready = wr0.ready && wr1.ready;
   assign wr_idle  = wr0.idle && wr1.idle;
 
   cal_update_seq #(
-      .ILM_ENTRIES(ILM_ENTRIES)
+      .CMD_T  (cal_cmd_t),
+      .ENTRIES(ILM_ENTRIES)
   ) u_seq (
       .clk           (clk),
       .rst           (rst),
@@ -85,14 +100,24 @@ module cal_update_engine
       .push_refused  (cmd.refused),
       .pop           (pop),
       .sweeping      (sweeping),
-      .epoch_base    (epoch_base),
       .stage_open    (stage_open && !pass_draining),
       .retired       (retired),
       .rmw_idle      (rmw_idle),
       .wr_idle       (wr_idle),
-      .stage_valid   (stage_valid),
+      .current       (current),
+      .decode        (decode),
+      .is_nop        (is_nop),
+      .is_stage      (is_stage),
+      .is_commit     (is_commit),
+      .is_abort      (is_abort),
+      .is_local      (is_local),
+      .stage_errors  (stage_errors),
       .stage_index   (stage_index),
-      .stage_slot    (stage_slot),
+      .local_valid   (local_valid),
+      .local_done    (local_done),
+      .local_errors  (local_errors),
+      .local_poison  (local_poison),
+      .stage_valid   (stage_valid),
       .stage_at_limit(stage_at_limit),
       .stage_ready   (stage_ready),
       .stage_done    (stage_done),
@@ -103,17 +128,45 @@ module cal_update_engine
       .log_entry     (log_write_entry),
       .log_index     (log_write_index),
       .flip          (flip),
-      .flip_block    (flip_block),
-      .flip_base     (flip_base),
       .abort_start   (abort_start),
       .abort_done    (abort_done),
       .abort_end     (abort_end),
       .commit_wait   (commit_wait),
+      .clear_open    (clear_open),
       .open_count    (cmd.open_count),
       .open_poisoned (cmd.open_poisoned),
-      .open_block    (cmd.open_block),
       .err_set       (cmd.err_set)
   );
+
+  // LABELS AND BLOCK
+  cal_update_decode #(
+      .ILM_ENTRIES(ILM_ENTRIES)
+  ) u_decode (
+      .clk          (clk),
+      .rst          (rst),
+      .current      (current),
+      .decode       (decode),
+      .open_poisoned(cmd.open_poisoned),
+      .open_count   (cmd.open_count),
+      .clear_open   (clear_open),
+      .is_nop       (is_nop),
+      .is_stage     (is_stage),
+      .is_commit    (is_commit),
+      .is_abort     (is_abort),
+      .is_local     (is_local),
+      .stage_errors (stage_errors),
+      .stage_index  (stage_index),
+      .stage_slot   (stage_slot),
+      .local_valid  (local_valid),
+      .local_done   (local_done),
+      .local_errors (local_errors),
+      .local_poison (local_poison),
+      .epoch_base   (epoch_base),
+      .open_block   (open_block),
+      .open_base    (open_base)
+  );
+
+  assign cmd.open_block = open_block;
 
   // COMMIT AND BOUNDARY
   logic retire_start;
@@ -125,8 +178,8 @@ module cal_update_engine
       .clk          (clk),
       .rst          (rst),
       .flip         (flip),
-      .flip_block   (flip_block),
-      .flip_base    (flip_base),
+      .flip_block   (open_block),
+      .flip_base    (open_base),
       .flip_log     (log_write_sel),
       .flip_count   (cmd.open_count),
       .abort_end    (abort_end),
@@ -209,7 +262,8 @@ module cal_update_engine
   cal_ilm_wr_t wr_data;
 
   cal_update_rmw #(
-      .ILM_ENTRIES(ILM_ENTRIES)
+      .ENTRIES(ILM_ENTRIES),
+      .SLOT_T (cal_slot_t)
   ) u_rmw (
       .clk           (clk),
       .rst           (rst),
@@ -228,7 +282,12 @@ module cal_update_engine
       .pass_ready    (pass_ready),
       .pass_done     (pass_op_done),
       .wr_valid      (wr_valid),
-      .wr_data       (wr_data),
+      .wr_index      (wr_data.index),
+      .wr_ctrl_we    (wr_data.ctrl_we),
+      .wr_ctrl       (wr_data.ctrl),
+      .wr_slot_we    (wr_data.slot_we),
+      .wr_slot_num   (wr_data.slot_num),
+      .wr_slot       (wr_data.slot),
       .wr_ready      (wr_ready),
       .wr_idle       (wr_idle),
       .sweeping      (sweeping),

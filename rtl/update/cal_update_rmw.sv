@@ -2,22 +2,23 @@
 module cal_update_rmw
   import cal_pkg::*;
 #(
-    parameter int unsigned ILM_ENTRIES = ILM_ENTRIES_MAX,
-    localparam int unsigned INDEX_W = $clog2(ILM_ENTRIES)
+    parameter int unsigned ENTRIES = ILM_ENTRIES_MAX,
+    parameter type SLOT_T = cal_slot_t,
+    localparam int unsigned INDEX_W = $clog2(ENTRIES)
 ) (
     input logic clk,
     input logic rst,
     input logic committed_tag,
 
     // STAGE PORT
-    input  logic                    stage_valid,
-    input  logic      [INDEX_W-1:0] stage_index,
-    input  cal_slot_t               stage_slot,
-    input  logic                    stage_at_limit,
-    output logic                    stage_ready,
-    output logic                    stage_done,
-    output logic                    stage_logged,
-    output logic                    stage_refused,
+    input  logic                stage_valid,
+    input  logic  [INDEX_W-1:0] stage_index,
+    input  SLOT_T               stage_slot,
+    input  logic                stage_at_limit,
+    output logic                stage_ready,
+    output logic                stage_done,
+    output logic                stage_logged,
+    output logic                stage_refused,
 
     // RETIRE AND ABORT PORT
     input  logic               pass_valid,
@@ -27,17 +28,22 @@ module cal_update_rmw
     output logic               pass_done,
 
     // REPLICA WRITES
-    output logic        wr_valid,
-    output cal_ilm_wr_t wr_data,
-    input  logic        wr_ready,  // both queues have room
-    input  logic        wr_idle,   // both queues empty and landed
-    output logic        sweeping,
-    output logic        idle
+    output logic                           wr_valid,
+    output logic           [ILM_IDX_W-1:0] wr_index,
+    output logic                           wr_ctrl_we,
+    output cal_ctrl_word_t                 wr_ctrl,      // whole word at wr_index / 8
+    output logic                           wr_slot_we,
+    output logic                           wr_slot_num,
+    output SLOT_T                          wr_slot,
+    input  logic                           wr_ready,     // both queues have room
+    input  logic                           wr_idle,      // both queues empty and landed
+    output logic                           sweeping,
+    output logic                           idle
 );
 
   localparam int unsigned NIBBLE_W = $clog2(CTRL_PER_WORD);
   localparam int unsigned WORD_W = INDEX_W - NIBBLE_W;
-  localparam int unsigned CTRL_WORDS = ILM_ENTRIES / CTRL_PER_WORD;
+  localparam int unsigned CTRL_WORDS = ENTRIES / CTRL_PER_WORD;
   localparam logic [WORD_W-1:0] LAST_WORD = WORD_W'(CTRL_WORDS - 1);
 
   typedef enum logic [2:0] {
@@ -54,6 +60,15 @@ module cal_update_rmw
     OP_ABORT
   } rmw_op_e;
 
+  typedef struct packed {
+    logic [ILM_IDX_W-1:0] index;
+    logic                 ctrl_we;
+    cal_ctrl_word_t       ctrl;
+    logic                 slot_we;
+    logic                 slot_num;
+    SLOT_T                slot;
+  } write_t;
+
   rmw_state_e state;
   logic [WORD_W-1:0] sweep_word;
   logic last_grant_pass;  // round robin between the ports
@@ -63,10 +78,11 @@ module cal_update_rmw
 
   rmw_op_e op;
   logic [INDEX_W-1:0] op_index;
-  cal_slot_t op_slot;
+  SLOT_T op_slot;
   logic op_at_limit;
 
-  cal_ilm_wr_t pending;
+  write_t pending;
+  write_t write;
   logic pending_write;
   logic pending_logged;
   logic pending_refused;
@@ -197,16 +213,23 @@ module cal_update_rmw
 
   always_comb begin
     wr_valid = 1'b0;
-    wr_data  = pending;
+    write    = pending;
     if (state == R_SWEEP) begin
-      wr_valid        = wr_ready;
-      wr_data         = '0;
-      wr_data.index   = ILM_IDX_W'({sweep_word, NIBBLE_W'(0)});
-      wr_data.ctrl_we = 1'b1;
+      wr_valid      = wr_ready;
+      write         = '0;
+      write.index   = ILM_IDX_W'({sweep_word, NIBBLE_W'(0)});
+      write.ctrl_we = 1'b1;
     end else if (push) begin
       wr_valid = 1'b1;
     end
   end
+
+  assign wr_index    = write.index;
+  assign wr_ctrl_we  = write.ctrl_we;
+  assign wr_ctrl     = write.ctrl;
+  assign wr_slot_we  = write.slot_we;
+  assign wr_slot_num = write.slot_num;
+  assign wr_slot     = write.slot;
 
   // SHADOW
   always_comb begin
