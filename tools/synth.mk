@@ -50,7 +50,7 @@ define synth_run
 	@$(SYNTH) tools/synth.tcl top=$(1) out=$(SYNTH_OUT)/$(2) sdc=$(SYNTH_SDC) \
 	  threads=$(SYNTH_THREADS) $(addprefix lib=,$(SYNTH_LIBS)) \
 	  $(foreach pattern,$(SYNTH_DONT_USE),'dont_use=$(pattern)') \
-	  list=$(3) $(if $(4),param=$(4)) $(addprefix blackbox=,$(SYNTH_BLACKBOX)) >$(SYNTH_OUT)/$(2)/synth.log 2>&1 \
+	  list=$(3) $(addprefix param=,$(4)) $(addprefix blackbox=,$(SYNTH_BLACKBOX)) >$(SYNTH_OUT)/$(2)/synth.log 2>&1 \
 	  || { tail -n 30 $(SYNTH_OUT)/$(2)/synth.log; echo "synth: $(1) failed (see $(SYNTH_OUT)/$(2)/synth.log)"; exit 1; }
 endef
 
@@ -95,3 +95,64 @@ $(SYNTH_MODULE_RUNS): synth-module-%: $(SYNTH_UNIT_LIST)
 # Summary of every configuration built so far
 synth-summary:
 	@$(SYNTH_SUMMARY) $(sort $(dir $(wildcard $(SYNTH_OUT)/*/results.rpt)))
+
+# RESOLVER
+# The default size and the layout size, with the same libraries and macros as
+# the engine. The resolver's SDC names its ports, so it is used for the whole
+# resolver only.
+SYNTH_NHR_TOP ?= cal_nhr_top
+SYNTH_NHR_RTL_LIST ?= rtl/nhr/cal_nhr.f
+SYNTH_NHR_SDC ?= syn/cal_nhr_top.sdc
+SYNTH_NHR_SIZES ?= full small
+SYNTH_NHR_PARAMS_full ?= NH_ENTRIES=16384 BUCKETS=16384 PATHS=4096
+SYNTH_NHR_PARAMS_small ?= NH_ENTRIES=4096 BUCKETS=4096 PATHS=2048
+SYNTH_NHR_UNIT_SIZE ?= full
+
+SYNTH_NHR_RUNS := $(addprefix synth-nhr-top-,$(SYNTH_NHR_SIZES))
+.PHONY: synth-nhr synth-nhr-unit $(SYNTH_NHR_RUNS)
+
+synth: synth-nhr
+
+synth-nhr: $(SYNTH_NHR_RUNS)
+	@$(SYNTH_SUMMARY) --require-met --paths 12 $(foreach size,$(SYNTH_NHR_SIZES),$(SYNTH_OUT)/nhr_$(size))
+
+$(SYNTH_NHR_RUNS): SYNTH_SDC = $(SYNTH_NHR_SDC)
+$(SYNTH_NHR_RUNS): synth-nhr-top-%:
+	@test -n "$(SYNTH_NHR_PARAMS_$*)" || { echo "synth-nhr: no parameters for size $*"; exit 2; }
+	$(call synth_run,$(SYNTH_NHR_TOP),nhr_$*,$(SYNTH_NHR_RTL_LIST),$(SYNTH_NHR_PARAMS_$*))
+
+# ONE RESOLVER UNIT
+# A unit's ports are its interface modports under their own names, so units
+# are timed with the engine's SDC, which budgets every port with the same
+# figures.
+SYNTH_NHR_TOPS_ingress := cal_nhr_ingress
+SYNTH_NHR_TOPS_hash := cal_nhr_hash
+SYNTH_NHR_TOPS_lookup := cal_nhr_lookup
+SYNTH_NHR_TOPS_prot := cal_nhr_prot
+SYNTH_NHR_TOPS_update := cal_nhr_update
+SYNTH_NHR_TOPS_output := cal_nhr_output
+SYNTH_NHR_TOPS_regs := cal_nhr_regs
+SYNTH_NHR_UNIT_TOPS = $(or $(MODULE),$(SYNTH_NHR_TOPS_$(UNIT)))
+
+SYNTH_NHR_UNIT_LIST := $(SYNTH_OUT)/lists/nhr_$(UNIT).f
+SYNTH_NHR_MODULE_RUNS := $(addprefix synth-nhr-module-,$(SYNTH_NHR_UNIT_TOPS))
+.PHONY: $(SYNTH_NHR_MODULE_RUNS) $(SYNTH_NHR_UNIT_LIST)
+
+synth-nhr-unit: $(SYNTH_NHR_MODULE_RUNS)
+	@test -n "$(SYNTH_NHR_UNIT_TOPS)" || { echo "synth-nhr-unit: give UNIT= one of $(sort $(patsubst SYNTH_NHR_TOPS_%,%,$(filter SYNTH_NHR_TOPS_%,$(.VARIABLES)))), and MODULE= for one module"; exit 2; }
+
+$(SYNTH_NHR_UNIT_LIST):
+	@test -f rtl/nhr/$(UNIT)/$(UNIT).f || { echo "synth-nhr-unit: no file list rtl/nhr/$(UNIT)/$(UNIT).f"; exit 1; }
+	@mkdir -p $(@D)
+	@grep -v -e '^[[:space:]]*-f' -e '$(SYNTH_NHR_TOP)\.sv' $(SYNTH_NHR_RTL_LIST) >$@
+	@echo "-f rtl/common/common.f" >>$@
+	@echo "-f rtl/nhr/$(UNIT)/$(UNIT).f" >>$@
+
+# The table sizes go only to modules that declare them
+synth_nhr_sized = $(shell grep -Eqs 'parameter[^;]*NH_ENTRIES' rtl/nhr/$(UNIT)/$(1).sv && echo yes)
+
+synth_nhr_config = $(1)$(if $(call synth_nhr_sized,$(1)),_$(SYNTH_NHR_UNIT_SIZE))
+
+$(SYNTH_NHR_MODULE_RUNS): synth-nhr-module-%: $(SYNTH_NHR_UNIT_LIST)
+	$(call synth_run,$*,$(call synth_nhr_config,$*),$(SYNTH_NHR_UNIT_LIST),$(if $(call synth_nhr_sized,$*),$(SYNTH_NHR_PARAMS_$(SYNTH_NHR_UNIT_SIZE))))
+	@$(SYNTH_SUMMARY) --paths 12 $(SYNTH_OUT)/$(call synth_nhr_config,$*)

@@ -17,6 +17,7 @@ STARTPOINT_RE = re.compile(r"^Startpoint (\S+),")
 ARC_RE = re.compile(r"\S+/\S+ -> \S+ \((\S+)\)")
 MACRO_RE = re.compile(r"^\s*(\d+)\s+[\d.]+\s+(fake\S+)\s*$")
 REGISTER_PIN_RE = re.compile(r"\$_[A-Z0-9_]+_/(?:D|QN?|CLK)$")
+CONSTRAINT_RE = re.compile(r"^\S+ \[SDC-00[26]\] .*$", re.MULTILINE)
 
 
 class MissingSection(Exception):
@@ -99,6 +100,10 @@ def summarize(folder):
     if not match:
         raise MissingSection("no result note in synth.log")
     cells, registers, area, period, spare, missed = match.groups()
+    # A failed SDC line is only a warning, and a port left without a delay is not timed
+    problem = CONSTRAINT_RE.search(log)
+    if problem:
+        raise MissingSection(f"constraints not applied, {problem.group(0)}")
     slack = float(spare) if spare is not None else -float(missed)
     # Only given when the clock is loose, because a balanced build spends spare time on area
     headroom = HEADROOM_RE.search(log)
