@@ -19,9 +19,7 @@ lint_off -rule SYMRSVDWORD -file "*rtl/pkg/cal_pkg.sv" -match "*'abort'*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/lookup/*" -match "*'wr_ptr'"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/lookup/*" -match "*'rd_ptr'"
 
-// The replica write queue and the resolver's flop FIFOs leave the FIFO positions open as well
-lint_off -rule PINCONNECTEMPTY -file "*rtl/common/cal_replica_queue.sv" -match "*'wr_ptr'"
-lint_off -rule PINCONNECTEMPTY -file "*rtl/common/cal_replica_queue.sv" -match "*'rd_ptr'"
+// The resolver's flop FIFOs leave the FIFO positions open as well
 lint_off -rule PINCONNECTEMPTY -file "*rtl/nhr/lookup/*" -match "*'wr_ptr'"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/nhr/lookup/*" -match "*'rd_ptr'"
 

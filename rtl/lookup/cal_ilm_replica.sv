@@ -15,8 +15,6 @@ module cal_ilm_replica
   localparam int unsigned NIBBLE_W = $clog2(CTRL_PER_WORD);
   localparam int unsigned WR_W = $bits(cal_ilm_wr_t);
   localparam int unsigned QUEUE_LEVEL_W = $clog2(WRITE_QUEUE_DEPTH + 1);
-  localparam int unsigned PHASE_W = $clog2(WRITE_SLOT_PERIOD);
-  localparam logic [PHASE_W-1:0] LAST_PHASE = PHASE_W'(WRITE_SLOT_PERIOD - 1);
   localparam int unsigned SLOTS = 2;
 
   // Lookup fields that travel beside the RAM access
@@ -57,30 +55,26 @@ module cal_ilm_replica
 
   assign wr.ready = !queue_full;
 
-  // RESERVED WRITE SLOT
-  logic [PHASE_W-1:0] phase;
-  logic slot_due;
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      phase <= '0;
-    end else begin
-      phase <= phase + 1'b1;
-    end
-  end
-
-  assign slot_due = (phase == LAST_PHASE);
-
-  // ISSUE
+  // RESERVED WRITE SLOT AND ISSUE
   // Tokens and lookups during the sweep never touch the RAM, so they pass even in a write cycle.
   logic read_request;
   logic accept;
   logic ram_read;
 
   assign read_request = lookup.req_valid && lookup.req.read && !wr.sweep;
-  assign write_now = !queue_empty && (!read_request || slot_due);
-  assign lookup.req_ready = !(write_now && read_request);
-  assign accept = lookup.req_valid && lookup.req_ready;
+
+  cal_write_slot #(
+      .PERIOD(WRITE_SLOT_PERIOD)
+  ) u_write_slot (
+      .clk          (clk),
+      .rst          (rst),
+      .write_waiting(!queue_empty),
+      .read_request (read_request),
+      .write_now    (write_now),
+      .read_ready   (lookup.req_ready)
+  );
+
+  assign accept   = lookup.req_valid && lookup.req_ready;
   assign ram_read = accept && read_request;
 
   // ADDRESS STAGE
@@ -201,20 +195,25 @@ module cal_ilm_replica
   end
 
   // SLOT SELECTION
-  cal_ctrl_t entry;
-  logic use_staged;
+  logic entry_num;
+  logic entry_hit;
   logic select_num;
   cal_slot_t select_slot;
   logic select_hit;
 
+  cal_epoch_select u_epoch_select (
+      .ctrl    (data_ctrl),
+      .nibble  (data_tag.nibble),
+      .epoch   (data_tag.epoch),
+      .slot_num(entry_num),
+      .hit     (entry_hit)
+  );
+
   always_comb begin
-    entry = data_ctrl[data_tag.nibble];
-    use_staged = entry.pend && (entry.tag == data_tag.epoch);
-    select_num = use_staged ? !entry.sel : entry.sel;
+    select_num  = entry_num;
     select_slot = data_slot[select_num];
     // Operations 5 to 7 are undefined and miss like INVALID
-    select_hit = (use_staged || entry.live) && (select_slot.op != OP_INVALID) &&
-        (select_slot.op <= OP_SWAP_PUSH2);
+    select_hit  = entry_hit && (select_slot.op != OP_INVALID) && (select_slot.op <= OP_SWAP_PUSH2);
     if (!select_hit) begin
       select_slot = '0;
     end
