@@ -1,0 +1,1 @@
+rtl/nhr/prot/cal_nhr_prot.sv
