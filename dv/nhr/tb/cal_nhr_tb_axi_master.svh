@@ -1,0 +1,140 @@
+// CYCLE COUNT SHARED BY THE CLASSES
+
+class cal_nhr_tb_clock;
+  longint cycle;
+endclass
+
+// AXI4-LITE MASTER
+
+class cal_nhr_tb_axi_master;
+  virtual cal_tb_axi_if vif;
+  cal_nhr_tb_scoreboard scoreboard;
+  cal_nhr_tb_clock clock;
+  semaphore lock;
+  int max_delay;              // cycles before a valid is raised
+  int ready_delay;            // cycles before bready or rready is raised
+  int timeout = 4000;
+  longint writes;
+  longint reads;
+  longint write_cycle;        // edge of the last write's address and data handshake
+  longint read_cycle;         // edge of the last read's data
+
+  function new();
+    lock = new(1);
+  endfunction
+
+  task init();
+    vif.master_cb.awvalid <= 1'b0;
+    vif.master_cb.wvalid <= 1'b0;
+    vif.master_cb.bready <= 1'b0;
+    vif.master_cb.arvalid <= 1'b0;
+    vif.master_cb.rready <= 1'b0;
+    vif.master_cb.awprot <= 3'b000;
+    vif.master_cb.arprot <= 3'b000;
+  endtask
+
+  task hang(string what);
+    scoreboard.fail($sformatf("AXI %s got no answer in %0d cycles", what, timeout));
+    $fatal(1, "TEST FAILED: register port hangs");
+  endtask
+
+  // A transfer counts only where valid and ready were both sampled high at one edge
+  task write_raw(bit [11:0] addr, bit [31:0] data, bit [3:0] strb, output bit [1:0] resp);
+    bit address_done = 0;
+    bit data_done = 0;
+    int waited = 0;
+    repeat ($urandom_range(max_delay)) @(vif.master_cb);
+    vif.master_cb.awvalid <= 1'b1;
+    vif.master_cb.awaddr <= addr;
+    vif.master_cb.awprot <= 3'($urandom);
+    vif.master_cb.wvalid <= 1'b1;
+    vif.master_cb.wdata <= data;
+    vif.master_cb.wstrb <= strb;
+    while (!(address_done && data_done)) begin
+      @(vif.master_cb);
+      if (!address_done && vif.master_cb.awvalid && vif.master_cb.awready) begin
+        address_done = 1;
+        vif.master_cb.awvalid <= 1'b0;
+      end
+      if (!data_done && vif.master_cb.wvalid && vif.master_cb.wready) begin
+        data_done = 1;
+        vif.master_cb.wvalid <= 1'b0;
+      end
+      if (++waited > timeout) hang($sformatf("write of 0x%03h", addr));
+    end
+    write_cycle = clock.cycle;
+    repeat ($urandom_range(ready_delay)) @(vif.master_cb);
+    vif.master_cb.bready <= 1'b1;
+    waited = 0;
+    do begin
+      @(vif.master_cb);
+      if (++waited > timeout) hang($sformatf("write response of 0x%03h", addr));
+    end while (!(vif.master_cb.bvalid && vif.master_cb.bready));
+    resp = vif.master_cb.bresp;
+    vif.master_cb.bready <= 1'b0;
+    writes++;
+  endtask
+
+  task read_raw(bit [11:0] addr, output bit [31:0] data, output bit [1:0] resp);
+    int waited = 0;
+    repeat ($urandom_range(max_delay)) @(vif.master_cb);
+    vif.master_cb.arvalid <= 1'b1;
+    vif.master_cb.araddr <= addr;
+    vif.master_cb.arprot <= 3'($urandom);
+    do begin
+      @(vif.master_cb);
+      if (++waited > timeout) hang($sformatf("read of 0x%03h", addr));
+    end while (!(vif.master_cb.arvalid && vif.master_cb.arready));
+    vif.master_cb.arvalid <= 1'b0;
+    repeat ($urandom_range(ready_delay)) @(vif.master_cb);
+    vif.master_cb.rready <= 1'b1;
+    waited = 0;
+    do begin
+      @(vif.master_cb);
+      if (++waited > timeout) hang($sformatf("read data of 0x%03h", addr));
+    end while (!(vif.master_cb.rvalid && vif.master_cb.rready));
+    data = vif.master_cb.rdata;
+    resp = vif.master_cb.rresp;
+    read_cycle = clock.cycle;
+    vif.master_cb.rready <= 1'b0;
+    reads++;
+  endtask
+
+  task write(bit [11:0] addr, bit [31:0] data, output bit [1:0] resp, input bit [3:0] strb = 4'hF);
+    lock.get();
+    write_raw(addr, data, strb, resp);
+    lock.put();
+  endtask
+
+  task read(bit [11:0] addr, output bit [31:0] data, output bit [1:0] resp);
+    lock.get();
+    read_raw(addr, data, resp);
+    lock.put();
+  endtask
+
+  task write_ok(bit [11:0] addr, bit [31:0] data);
+    bit [1:0] resp;
+    write(addr, data, resp);
+    if (resp != RESP_OKAY) scoreboard.fail($sformatf("write of 0x%03h answered %0d", addr, resp));
+  endtask
+
+  task read_ok(bit [11:0] addr, output bit [31:0] data);
+    bit [1:0] resp;
+    read(addr, data, resp);
+    if (resp != RESP_OKAY) scoreboard.fail($sformatf("read of 0x%03h answered %0d", addr, resp));
+  endtask
+
+  // The low read latches the high half
+  task read_counter(int index, output longint unsigned value);
+    bit [31:0] low;
+    bit [31:0] high;
+    bit [1:0] resp;
+    lock.get();
+    read_raw(12'(REG_COUNTER + 8 * index), low, resp);
+    if (resp != RESP_OKAY) scoreboard.fail($sformatf("counter %0d low read answered %0d", index, resp));
+    read_raw(12'(REG_COUNTER + 8 * index + 4), high, resp);
+    if (resp != RESP_OKAY) scoreboard.fail($sformatf("counter %0d high read answered %0d", index, resp));
+    lock.put();
+    value = {high, low};
+  endtask
+endclass
