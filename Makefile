@@ -239,7 +239,7 @@ $(foreach unit,$(UNIT_TBS),$(eval $(call unit_suite,$(unit))))
 UNIT_RESULTS := $(foreach unit,$(UNIT_TBS),$(UNIT_RESULTS_$(unit)))
 
 test: ref-test $(UNIT_RESULTS) $(TOP_RESULTS)
-	@$(RUN_TEST) summary --known $(KNOWN_FAILURES) $(filter-out ref-test,$^)
+	@$(RUN_TEST) summary --known $(KNOWN_FAILURES) $(filter %.result,$^)
 
 # The reference model's own directed checks, built without the DPI layer
 REF_TEST_OUT := $(BUILD)/ref
