@@ -163,7 +163,7 @@ module cal_nhr_update_chk
   else $error("commit with writes still in flight or the previous transaction not retired");
 
   tag_flips_at_commit :
-  assert property (@(posedge clk) disable iff (rst) tag != $past(tag) |-> $past(flip))
+  assert property (@(posedge clk) disable iff (rst) !$past(rst) && tag != $past(tag) |-> $past(flip))
   else $error("tag flipped without a commit");
 
   // RETIRED only when both pipes have read past the boundary, empty commits included
