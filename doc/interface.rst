@@ -340,7 +340,8 @@ Transaction rules:
 - Abort (COMMIT of a poisoned transaction, or ABORT) clears pend on every entry the transaction
   staged, leaves sel alone and sets the state ABORTED. The next transaction stages only after the
   abort has landed. An aborted transaction's BLOCK is dropped. Aborts do not flip the tag.
-- A transaction may hold no entries. Its COMMIT still latches a boundary and retires at once.
+- A transaction may hold no entries. Its COMMIT still latches a boundary, and the transaction becomes
+  RETIRED once that boundary has passed, with no retire write.
 - Transaction identifiers count ended transactions (committed or aborted) from 0 after reset.
   ``OPEN_ID`` is the identifier the open transaction will have.
 - BLOCK moves every entry that the transaction does not stage, so a base change is make-before-break

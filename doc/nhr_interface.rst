@@ -337,7 +337,7 @@ Transaction rules. The engine's rules hold for STAGE, COMMIT and ABORT, with the
 - The boundary has passed when every frame numbered below it has completed its path read in both
   pipes. The retire pass starts then. ``LAST_STATE`` becomes RETIRED when every retire write has
   landed in both replicas. A commit of an empty transaction also waits for its boundary to pass before
-  RETIRED (the engine retires it at once). RETIRED therefore means that no frame in flight can still
+  RETIRED, as in the engine. RETIRED therefore means that no frame in flight can still
   read an entry that only the old slots, or the old content of a bucket or path, referenced.
 - The boundary passes within 200 cycles of the commit, whatever ``out_ready`` does, because frames are
   numbered only when their windows are complete and no pipe stalls.
