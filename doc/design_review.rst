@@ -83,3 +83,60 @@ The Murphi models of the transaction protocol (``make model``) were broken on pu
 each of their checks can fail. Every counterexample found that way is a directed test of the update
 engine's unit testbench, and all but one (a refused push into an empty FIFO, which the ports cannot
 produce) are also top-level tests, ``txn_ce1`` to ``txn_ce8`` and ``txn_push_full``.
+
+Next-hop resolver
+-----------------
+
+The resolver's plan was reviewed in the same way before its design work, by a reviewer who had no
+part in it and got the requirements, the engine's specification and plan, and the resolver's plan.
+Test names are those of ``dv/nhr/tb/tests.txt`` and of the resolver's unit test lists.
+
+=====  ======================================================  ========  ======================================================  ============================
+id     failing case                                            severity  fix                                                     covered by
+=====  ======================================================  ========  ======================================================  ============================
+NR-1   Numbered at its start segment, a frame whose third      serious   A frame is numbered and takes its epoch when its        commit_held,
+       segment waits behind a held output keeps a commit's               header window completes (three segments, its end or     nhr_ingress_stall
+       boundary from passing, so its retire and every                    its abort). Frames whose windows complete in one beat
+       command behind it (repairs and protection commands                share the epoch. No pipe stalls, so the boundary
+       included) wait as long as the output is stalled.                  passes within a bound whatever the output does.
+NR-2   A link fails again while software's UP for its group    serious   An event flag per group, set by every event. An UP is   up_behind_retire,
+       waits in the command FIFO. The event finds the group              refused while the flag is set, and software clears      event_command, four_events,
+       down already and changes nothing, and the UP then                 the flags when it starts a hold-down. An event wins     reset_down,
+       brings the group up on a dead link. An event and an               over a command in the same cycle. Every group is down   lookup_protection
+       UP in one cycle, a reset of the resolver alone and                after reset. Four event lanes. Down bits and flags
+       two monitors firing into one lane lose the event too.             are readable, with an interrupt on events.
+NR-3   A legal beat ends three frames (a straddling frame, a   serious   Counting, STICKY and the frame end events take three    three_ends, nhr_regs_seed1
+       one-segment frame after a pop and a two-segment                   ends a cycle.
+       frame), and counters built for two ends a cycle lose
+       one or STICKY names a later cause.
+NR-4   The engine's refusal of keys below 16 made next hops    serious   No reserved next hops. A STAGE is refused and poisons   nh_low, refusals, planted
+       0 to 15 unusable, and a misaligned or oversized group             the transaction for an undefined slot, a misaligned
+       or a path index past the table read another group's              base, k above 12, a group past the table or a path
+       buckets or a wrapped path and was forwarded.                      index out of range. Out-of-range plain writes are
+                                                                         refused with a flag. The pipe drops any out-of-range
+                                                                         value it reads with a named cause.
+NR-5   A frame reads bucket 3 (path 13), software rewrites     serious   Every commit, empty ones included, reports RETIRED      inplace_light,
+       bucket 3 and reuses path 13 for another group, and                only after every frame numbered below its boundary      inplace_traffic,
+       the frame reads the new path 13. The drain rule                   has completed its path read in both pipes. An entry     nhr_update_empty_commit,
+       covered only arrays that a commit replaces, and an                that an in-place write stopped referencing is reused    make model
+       empty commit retired at once.                                     only after a later commit has retired.
+NR-6   The memory table left out the update engine's shadow    minor     The shadow is in the memory table and the sweep.        sweep_length, nhr_update_sweep
+       of the control words, which the sweep must clear.
+NR-7   Equal bucket counts exist only for 2, 4, 8 and 16       minor     Other path counts use k = 12 with bucket counts         make nhr-hash-balance
+       paths, so the balance target could not be set up                 differing by at most one, against the same 10 % limit.
+       for other group sizes.
+NR-8   A contract abort found after the frame's last segment   minor     The output holds the last segment of an open frame      contract,
+       had left would leave a frame without an end on the                until the next segment or the abort arrives.            nhr_ingress_contract
+       traffic manager's bus.
+NR-9   A write to a live path lands in the two replicas some   minor     The specification says so and points software to the    inplace_light,
+       cycles apart, so one flow can alternate between the               make-before-break change. The model accepts the old     inplace_traffic
+       old and the new path.                                             or the new entry only between the push and the
+                                                                         command's completion.
+=====  ======================================================  ========  ======================================================  ============================
+
+The Murphi model of the drain rule (``dv/model/cal_nhr_drain.m``, ``make model``) was broken on
+purpose in three ways: the boundary taken at the NH read as in the engine, an empty commit retiring
+at once, and a commit that does not wait for earlier plain writes. Each variant fails with a frame
+reading content its number does not entitle it to. The first two are the in-place repair followed by
+reuse behind an empty commit (``inplace_light``, ``inplace_traffic``), and the third is a group change
+committed right after its bucket writes (``group_change``).

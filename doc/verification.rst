@@ -127,3 +127,69 @@ These run outside CI, before a release.
 - ``make pnr`` lays out the whole block at 4,096 entries and passes only with every net routed, no
   router DRC violation and no negative setup or hold slack at the WC and BC corners.
   ``syn/pnr_report.py`` reads the flow's reports and fails on a missing report or an unparsed line.
+
+Next-hop resolver
+-----------------
+
+The resolver is verified against ``doc/nhr_interface.rst`` in the same way, with a reference model
+of its own in C (``dv/nhr/ref``), written from its specification without the RTL, and a testbench
+of classes (``dv/nhr/tb``) that reuses the engine's clock, reset and AXI interfaces.
+
+- The bus driver honours ``in_ready`` and places frames in any segment, two starts a beat, with
+  one-segment frames of 29 bytes and more, three frame ends in one beat, MAC errors and contract
+  violations. Every beat taken also goes to the model's contract checker.
+- The command driver pushes STAGE, COMMIT, ABORT, BUCKET, PATH, DOWN and UP, reads
+  ``LAST_BOUNDARY`` after each commit and tells the model, and tells it when ``CMD_STATUS`` shows
+  that every pushed command has taken effect. Slot choice by boundary is exact. A plain write and a
+  DOWN or UP may be seen or not by frames between its push and that point, as the specification
+  allows.
+- The event driver drives the four protection lanes. The model accepts the old or the new
+  protection state only for frames whose select stage may lie on either side of the event, from the
+  window's completion cycle (select at ``w + 18`` at the earliest) and the cycle the start left.
+- The scoreboard matches output frames with input frames in arrival order, checks every byte, the
+  destination, adjacency, backup flag, TTL metadata, port and error, and at quiet points every
+  counter and ``STICKY`` exactly. A cycle watchdog fails a test that hangs.
+- Tests that write key lines are checked by tshark (``dv/nhr/scripts/tshark_nhr_check.py``), which
+  decodes each frame's hash fields and compares them with the key the model built.
+- Bound checkers (``dv/nhr/checkers``) carry concurrent assertions on every unit's handshakes,
+  FIFOs and invariants, and run in every test. Every test starts the resolver from a random
+  two-state state drawn from its seed.
+
+Unit testbenches exist for the ingress and output, the hash, the lookup with the protection state,
+the update engine and the register block (``dv/nhr/unit``), each with its own expectations written
+from the specification. The hash testbench compares every key and CRC with an independent
+implementation of the specification's recurrence, and the model's own directed checks
+(``dv/nhr/ref/test_nhr_ref.c``) run first under ``make test``.
+
+==========================  ====================================================================
+group                       tests
+==========================  ====================================================================
+forwarding and hash         ``basic``, ``nh_low``, ``frame_file_mix``, ``window``, ``three_ends``
+transactions                ``refusals``, ``limit_abort``, ``commit_beat``, ``stage_read``,
+                            ``group_change``, ``commit_held``
+plain writes and reuse      ``inplace_light``, ``inplace_traffic``, ``planted``
+protection                  ``up_behind_retire``, ``event_command``, ``four_events``,
+                            ``reset_down``, ``event_latency``
+contract and reset          ``contract``, ``reset_traffic``, ``sweep_length``,
+                            ``sweep_length_wide``, ``counters``
+random mix                  ``random_1`` to ``random_4``
+engine and resolver         ``chain``, the engine's ``cal_top`` feeding ``cal_nhr_top`` port for
+                            port, each checked by its own model
+==========================  ====================================================================
+
+The measurements of the resolver's targets run under ``make nhr-throughput``, ``nhr-latency``,
+``nhr-update-rate``, ``nhr-commit-latency``, ``nhr-event-latency`` and ``nhr-hash-balance``
+(``make nhr-measure`` runs them all), outside ``make test``.
+
+``make model`` also runs the Murphi model of the resolver's drain rule (``dv/model/cal_nhr_drain.m``).
+It holds one next hop, two bucket arrays of one bucket each, two paths and two pipes, each with its
+own replica, a write queue of two and two frames in flight, and six frames a run. Frames read the NH
+entry, the bucket and the path in separate steps, and writes land in any order with those reads.
+Three scripts run against it: a make-before-break group change followed by reuse of the old array, an
+in-place repair followed by reuse behind an empty commit, and both. It checks that every frame reads
+the content its number entitles it to, that the replicas agree once their queues drain, and that no
+script step deadlocks. It leaves out the retire pass overlapping the next transaction, aborts,
+refusals, the 256-entry limit, the reserved write slot, protection and the clear sweep. Its three
+broken variants (the boundary taken at the NH read, an empty commit retiring at once, and a commit
+that does not wait for earlier plain writes) each fail with a frame reading content it is not entitled
+to, and the design review table names the tests that cover them.
