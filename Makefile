@@ -1,7 +1,6 @@
 include tools/tools.mk
 include tools/synth.mk
 include tools/pnr.mk
-include dv/coverage/coverage.mk
 include dv/formal/formal.mk
 
 BUILD := build
@@ -255,9 +254,10 @@ mutants:
 	$(PYTHON) dv/mutants/run.py --table $(MUTANT_TABLE) --table $(MUTANT_TARGETED) \
 	  --enabled $(MUTANT_ENABLED) --out $(BUILD)/mutants --timeout $(TEST_TIMEOUT) $(MUTANT_IDS)
 
-# MEASUREMENTS AND LONG RUNS
+# MEASUREMENTS, LONG RUNS AND COVERAGE
 # These includes use the test variables above, so they come last.
 include dv/tb/targets.mk
 include dv/tb/txn_targets.mk
 include dv/tb/random.mk
+include dv/coverage/coverage.mk
 include tools/gate.mk

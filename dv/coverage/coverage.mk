@@ -1,9 +1,11 @@
 # COVERAGE
-# Line and branch coverage of the RTL in Verilator over the top-level and unit test lists. The
-# variables are expanded late, so this file may be included anywhere in the Makefile.
+# Line and branch coverage of the RTL in Verilator over the top-level and unit test lists. Each test
+# runs under the test runner on a coverage build of its testbench, and the coverage tool merges,
+# reports and annotates. Include this file after the TESTS section of the Makefile.
 
-COVERAGE_OUT = $(BUILD)/coverage
+COVERAGE_OUT := $(BUILD)/coverage
 COVERAGE_JOBS ?= $(shell nproc)
+COVERAGE_BUILD_JOBS ?= 3
 COVERAGE_MIN ?= 90
 VERILATOR_COVERAGE ?= verilator_coverage
 
@@ -11,15 +13,84 @@ VERILATOR_COVERAGE ?= verilator_coverage
 # and the assertions on reset fire in the first cycle.
 COVERAGE_INIT ?= 0
 
-COVERAGE_SUITES = --suite top $(TB_TOP) $(TB_LIST) '$(TB_SOURCES)' \
-  $(foreach unit,$(UNIT_TBS),--suite $(unit) $(UNIT_TOP_$(unit)) dv/unit/$(unit)/tests.txt '-f dv/unit/$(unit)/$(unit)_tb.f')
+# Start-up code is built unoptimized, which saves a third of the compile time and no run time
+COVERAGE_VERILATOR = $(VERILATOR) --binary --timing --assert --coverage-line --coverage-user \
+  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -j $(COVERAGE_BUILD_JOBS) \
+  -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
 
-.PHONY: coverage
+# SUITES
+# Tests that set ILM_ENTRIES=65536 run on a second build of their testbench. Any other parameter word
+# in a list stops the target, because no build would match it.
+COVERAGE_SUITES := top $(UNIT_TBS)
+COVERAGE_LIST_top := $(TB_LIST)
+COVERAGE_TOP_top := $(TB_TOP)
+COVERAGE_TESTS_top := $(TOP_TESTS)
+COVERAGE_SOURCES_top = $(addprefix -f ,$(TB_FILES)) $(abspath $(COVERAGE_MODEL))
+$(foreach unit,$(UNIT_TBS),$(eval COVERAGE_LIST_$(unit) := $(UNIT_LIST_$(unit))))
+$(foreach unit,$(UNIT_TBS),$(eval COVERAGE_TOP_$(unit) := $(UNIT_TOP_$(unit))))
+$(foreach unit,$(UNIT_TBS),$(eval COVERAGE_TESTS_$(unit) := $(UNIT_TESTS_$(unit))))
+$(foreach unit,$(UNIT_TBS),$(eval COVERAGE_SOURCES_$(unit) := -f dv/unit/$(unit)/$(unit)_tb.f))
+
+COVERAGE_FULL_SIZE := -GILM_ENTRIES=65536
+COVERAGE_PARAMETERS := $(shell awk '$$1 !~ /^\#/ { for (i = 3; i <= NF; i++) if ($$i ~ /^-G/) \
+  print FILENAME ":" $$1 ":" $$i }' $(wildcard $(foreach suite,$(COVERAGE_SUITES),$(COVERAGE_LIST_$(suite)))))
+COVERAGE_UNMATCHED := $(filter-out %:$(COVERAGE_FULL_SIZE),$(COVERAGE_PARAMETERS))
+$(foreach suite,$(COVERAGE_SUITES),$(eval COVERAGE_FULL_$(suite) := \
+  $(patsubst $(COVERAGE_LIST_$(suite)):%:$(COVERAGE_FULL_SIZE),%,$(filter $(COVERAGE_LIST_$(suite)):%,$(COVERAGE_PARAMETERS)))))
+
+COVERAGE_MODEL := $(patsubst dv/ref/%.c,$(COVERAGE_OUT)/model/%.o,$(TB_REF))
+COVERAGE_RESULTS := $(foreach suite,$(COVERAGE_SUITES),$(COVERAGE_TESTS_$(suite):%=$(COVERAGE_OUT)/run/$(suite)/%.result))
+
+# $(call coverage_binary,SUITE,TEST)
+coverage_binary = $(COVERAGE_OUT)/build/$(1)$(if $(filter $(2),$(COVERAGE_FULL_$(1))),_full)/V$(COVERAGE_TOP_$(1))
+
+.PHONY: coverage coverage-runs
 
 coverage:
+	@test -z "$(COVERAGE_UNMATCHED)" || { echo "coverage: no build for $(COVERAGE_UNMATCHED)"; exit 1; }
 	$(if $(FRAME_FILES),@$(MAKE) --no-print-directory $(FRAME_FILES))
-	@$(PYTHON) dv/coverage/coverage.py --out $(COVERAGE_OUT) --build $(BUILD) $(COVERAGE_SUITES) \
-	  --exclusions dv/coverage/exclusions.txt --cover-points dv/coverage/cover_points.txt \
-	  --known $(KNOWN_FAILURES) --jobs $(COVERAGE_JOBS) --timeout $(TEST_TIMEOUT) --init $(COVERAGE_INIT) \
-	  --min-line $(COVERAGE_MIN) --min-branch $(COVERAGE_MIN) \
-	  --verilator $(VERILATOR) --verilator-coverage $(VERILATOR_COVERAGE) --cc $(CC)
+	@$(MAKE) --no-print-directory -k -j$(COVERAGE_JOBS) coverage-runs; \
+	status=0; \
+	$(RUN_TEST) summary --known $(KNOWN_FAILURES) $(COVERAGE_RESULTS) || status=1; \
+	$(PYTHON) dv/coverage/coverage.py --out $(COVERAGE_OUT) --exclusions dv/coverage/exclusions.txt \
+	  --cover-points dv/coverage/cover_points.txt --min-line $(COVERAGE_MIN) --min-branch $(COVERAGE_MIN) \
+	  --verilator-coverage $(VERILATOR_COVERAGE) $(COVERAGE_RESULTS) || status=1; \
+	exit $$status
+
+coverage-runs: $(COVERAGE_RESULTS)
+
+# BUILDS
+# The reference model is compiled as C, apart from the generated C++. Every build starts again, and
+# a failed one leaves no binary.
+$(COVERAGE_OUT)/model/%.o: dv/ref/%.c dv/ref/cal_ref.h
+	@mkdir -p $(@D)
+	@$(CC) -std=c99 -O2 -c -I$$($(VERILATOR) --getenv VERILATOR_ROOT)/include/vltstd -Idv/ref $< -o $@
+
+# $(call coverage_build,NAME,TOP,OPTIONS)
+define coverage_build
+$(COVERAGE_OUT)/build/$(1)/V$(2): $(if $(filter top%,$(1)),$(COVERAGE_MODEL)) FORCE
+	@mkdir -p $$(@D)
+	@rm -f $$@
+	@$$(COVERAGE_VERILATOR) --top-module $(2) -Mdir $$(@D) -o V$(2) $(3) >$$(@D)/build.log 2>&1 \
+	  && echo "coverage: build $(1) done" || { echo "coverage: build $(1) FAILED, see $$(@D)/build.log"; exit 1; }
+endef
+
+define coverage_builds
+$(call coverage_build,$(1),$(COVERAGE_TOP_$(1)),$(COVERAGE_SOURCES_$(1)))
+$(if $(COVERAGE_FULL_$(1)),$(call coverage_build,$(1)_full,$(COVERAGE_TOP_$(1)),$(COVERAGE_FULL_SIZE) $(COVERAGE_SOURCES_$(1))))
+endef
+
+$(foreach suite,$(COVERAGE_SUITES),$(eval $(call coverage_builds,$(suite))))
+
+# RUNS
+# The binary ignores the parameter words of the list. A test whose build failed does not run.
+define coverage_suite
+$(COVERAGE_OUT)/run/$(1)/%.result: FORCE | $(COVERAGE_LIST_$(1)) $(sort $(foreach test,$(COVERAGE_TESTS_$(1)),$(call coverage_binary,$(1),$(test))))
+	@rm -f $(COVERAGE_OUT)/run/$(1)/$$*.dat
+	@$$(RUN_TEST) run --list $(COVERAGE_LIST_$(1)) --name $$* --out $(COVERAGE_OUT)/run/$(1) --build $$(BUILD) \
+	  --timeout $$(TEST_TIMEOUT) --refused $$(SIM_REFUSED) --require $$(call coverage_binary,$(1),$$*) \
+	  --command '$$(call coverage_binary,$(1),$$*) +verilator+seed+{seed} +verilator+rand+reset+$$(COVERAGE_INIT) \
+	  +verilator+coverage+file+$(COVERAGE_OUT)/run/$(1)/$$*.dat'
+endef
+
+$(foreach suite,$(COVERAGE_SUITES),$(eval $(call coverage_suite,$(suite))))
