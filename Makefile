@@ -64,6 +64,7 @@ MUTANT_TARGETED := dv/mutants/targeted.tsv
 MUTANT_ENABLED := dv/mutants/enabled.txt
 MUTANT_SEED := dv/mutants/seed.txt
 MUTANT_COUNT ?= 30
+MUTANT_JOBS ?= $(shell nproc)
 MUTANT_IDS ?=
 # Catching test of each unit's rows
 MUTANT_TESTS := common=frame_file_mix ingress=ingress_seed1 lookup=commit_traffic \
@@ -252,7 +253,8 @@ mutants-draw:
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --table $(MUTANT_TABLE) --table $(MUTANT_TARGETED) \
-	  --enabled $(MUTANT_ENABLED) --out $(BUILD)/mutants --timeout $(TEST_TIMEOUT) $(MUTANT_IDS)
+	  --enabled $(MUTANT_ENABLED) --out $(BUILD)/mutants --timeout $(TEST_TIMEOUT) --jobs $(MUTANT_JOBS) \
+	  $(MUTANT_IDS)
 
 # MEASUREMENTS, LONG RUNS AND COVERAGE
 # These includes use the test variables above, so they come last.
