@@ -91,8 +91,10 @@ Other checks
 ------------
 
 - ``make coverage`` measures line and branch coverage of ``rtl/`` in Verilator over every test, with
-  each exclusion and its reason in ``dv/coverage/exclusions.txt``. The figures are the coverage
-  tool's own summary of the points left after the exclusions. A point counts once for each instance
+  each exclusion and its reason in ``dv/coverage/exclusions.txt``. Each test runs under the test
+  runner on a coverage build of its testbench, with a second build for the tests that set 65,536
+  entries. The figures are the coverage tool's own summary of the points left after the exclusions.
+  An exclusion that matches no point, or whose point is hit, fails the target. A point counts once for each instance
   path and build, so the full-size build and the unit testbenches count apart from the top level,
   and case items count as lines.
 - ``make formal`` runs the SymbiYosys proofs at 16 entries, with reset in any cycle and refused
@@ -102,7 +104,9 @@ Other checks
   commit rule by an argument written in that README, not by one proof. The editor's punt buffer and event queue bounds are checked from reset
   to depth 11.
 - ``make mutants`` plants each row of ``dv/mutants/mutants.tsv`` (deliberate test bugs) in a copy of
-  the tree and runs its catching test. It also runs ``dv/mutants/targeted.tsv``, whose row T01
+  the tree and runs its catching test. ``make mutants-draw`` fills each half of that table (control
+  and datapath) up to 15 rows, drawing with shuf fed from ``dv/mutants/seed.txt``, so on this tree
+  it adds nothing and leaves every row as it is. It also runs ``dv/mutants/targeted.tsv``, whose row T01
   latches the commit boundary in the cycle of the tag flip. ``txn_boundary_exact`` kills it through
   the scoreboard (``make mutants MUTANT_IDS=T01``), and ``txn_boundary_sweep`` kills it too.
 - ``make model`` runs the two Murphi models of the transaction protocol. They were broken on purpose
@@ -127,3 +131,70 @@ These run outside CI, before a release.
 - ``make pnr`` lays out the whole block at 4,096 entries and passes only with every net routed, no
   router DRC violation and no negative setup or hold slack at the WC and BC corners.
   ``syn/pnr_report.py`` reads the flow's reports and fails on a missing report or an unparsed line.
+
+Checks that cannot run
+----------------------
+
+Every runner and report reader fails when its input is missing or cannot be read, and none counts
+such a case as a pass or a zero. We probed each of them once by hand, on copies of the synthesis,
+layout and coverage reports of this tree and on small inputs made for the probe, and saw the
+failures below. The probes are not part of CI.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 43 35
+
+   * - script
+     - probe
+     - outcome
+   * - ``dv/run_test.py``
+     - list line without a seed, required file missing, command past ``--timeout``, status file
+       saying the sources were refused, result file of one word
+     - results ``FAIL`` (expected a name and a seed), ``MISSING``, ``TIMEOUT`` and ``BUILD``, and the
+       summary gives ``FAIL`` (no result written) with exit 1
+   * - ``dv/coverage/coverage.py``
+     - data file of a passing test deleted, a point line of a data file cut, exclusion without
+       its reason, exclusion that matches no point, cover point that no checker has, coverage tool
+       missing
+     - exit 1 each, naming the file and line
+   * - ``make coverage``
+     - Verilator replaced by ``false``
+     - every build fails, 89 tests have no result, exit 2
+   * - ``dv/mutants/draw.py``
+     - seed file missing
+     - exit 1
+   * - ``dv/mutants/run.py``
+     - row whose old text is gone, row whose test is in no list, three waivers
+     - ``line gone`` and ``test fails unchanged`` with exit 1, and exit 1 before any run for the
+       waivers
+   * - ``tools/synth_summary.py``
+     - ``worst slack`` deleted from ``results.rpt``, ``cells.rpt`` deleted, result note of the log
+       changed, clock missed by 5 ps
+     - report incomplete with exit 1, and exit 1 under ``--require-met`` for the miss
+   * - ``syn/pnr_report.py``
+     - corner report deleted, slack line changed, metric deleted from the JSON, line added to the
+       unrouted report, one DRC marker deleted, unrouted count changed, route metrics deleted
+     - missing report, unparsed line, no number for the metric, unparsed line, 4,563 markers
+       against 4,564 counted, count 2 with 1 net listed, missing report; exit 1 each
+   * - ``tools/equiv``
+     - netlist missing, stages folder missing, a stand-in checker that exits 1, 2 or 124
+     - exit 1 before the checker runs, and ``FAIL`` (not equivalent, no answer, stopped) with exit 1
+   * - ``dv/formal/formal_summary.py``
+     - task with status ``UNKNOWN``, task that never ran
+     - 2 of 3 tasks did not pass, exit 1
+   * - ``dv/scripts/measure_report.py``
+     - log without the line of a requested size, ``lost=x`` in a line, failed run
+     - no line for that size, unreadable line, run ``FAIL``; exit 1
+   * - ``dv/scripts/tshark_check.py``
+     - frame line that is not hex, expected file missing, a label changed in two frames, an output
+       frame dropped
+     - exit 2 for the first two, and exit 1 with one fault for each frame
+   * - ``dv/scripts/gen_frames.py``
+     - unknown set name
+     - exit 2
+
+``make mutants-draw`` was run on this tree and left ``dv/mutants/mutants.tsv`` unchanged. From an
+empty table, at the sources where the first 30 rows were drawn, the draw writes exactly those rows,
+and at the sources where M03 left, it adds exactly M31. The frame generator writes the same frame
+files as before it was shortened, for every set, and the tshark check gives the same verdicts on the
+output of ``frame_file_mix`` and on the probes above.
