@@ -23,7 +23,7 @@ SYNTH_STD_LIBS := \
   asap7sc7p5t_OA_$(SYNTH_VT)_SS_nldm_211120.lib.gz \
   asap7sc7p5t_SEQ_$(SYNTH_VT)_SS_nldm_220123.lib \
   asap7sc7p5t_SIMPLE_$(SYNTH_VT)_SS_nldm_211120.lib.gz
-SYNTH_MACROS ?= fakeram7_2048x39 fakeregfile_128x64
+SYNTH_MACROS ?= fakeram7_2048x39 fakeram7_256x34
 SYNTH_LIBS = $(addprefix $(SYNTH_LIB_DIR)/,$(SYNTH_STD_LIBS) $(addsuffix .lib,$(SYNTH_MACROS)))
 
 # The platform bars these cells in layout, so the netlist must not use them
