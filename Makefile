@@ -18,7 +18,7 @@ RTL_LIST := rtl/cal_rtl.f
 UNITS := common ingress lookup update editor exception regs
 UNIT_LISTS := $(foreach unit,$(UNITS),rtl/$(unit)/$(unit).f)
 MODEL_LIST := dv/models/models.f
-MACROS := fakeram7_2048x39 fakeregfile_128x64
+MACROS := fakeram7_2048x39 fakeram7_256x34
 SIZES := 65536 4096
 
 # LINT

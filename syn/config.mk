@@ -12,13 +12,13 @@ export WORK_HOME ?= $(abspath $(DESIGN_DIR)/../build)/pnr
 
 # MACROS
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef \
-  $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+  $(PLATFORM_DIR)/lef/fakeram7_256x34.lef
 export ADDITIONAL_LIBS = $(LIB_DIR)/fakeram7_2048x39.lib \
-  $(LIB_DIR)/fakeregfile_128x64.lib
+  $(LIB_DIR)/fakeram7_256x34.lib
 export GDS_ALLOW_EMPTY = fake.*
-# The register-file macros carry 210 pins on one long edge, all on M4. With
-# a halo of 2 um on every side the router left thousands of spacing faults
-# at those edges, so the macros keep 6 um from each other sideways.
+# Every macro carries its signal pins on M4 along one long edge. The 6 um
+# sideways halo, first set for the register-file macros that this block no
+# longer uses, keeps room for the router in front of those pins.
 export MACRO_PLACE_HALO = 6 2
 
 # CORNERS

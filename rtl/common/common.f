@@ -1,4 +1,7 @@
 rtl/common/cal_fifo.sv
 rtl/common/cal_fifo_ram.sv
 rtl/common/cal_sram_sp.sv
+rtl/common/cal_sram_bank.sv
+rtl/common/cal_rf_2p_parity.sv
 rtl/common/cal_rf_2p.sv
+rtl/common/cal_rf_2p_mapped.sv

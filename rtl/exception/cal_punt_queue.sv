@@ -197,15 +197,15 @@ module cal_punt_queue
   end
 
   for (genvar m = 0; m < SEGS; m++) begin : g_lane
-    cal_rf_2p #(
+    cal_rf_2p_mapped #(
         .DEPTH(PUNT_BEATS),
         .WIDTH(LANE_W)
     ) u_lane_ram (
         .clk  (clk),
+        .rst  (rst),
         .we   (mem_we[m]),
         .waddr(mem_waddr[m]),
         .wdata(mem_wdata[m]),
-        .wmask({LANE_W{1'b1}}),
         .re   (lane_re_q[m]),
         .raddr(lane_raddr_q[m]),
         .rdata(lane_rdata[m])

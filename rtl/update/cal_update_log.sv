@@ -1,10 +1,11 @@
-// Two transaction logs of entry indices, four to a register-file row.
+// Two transaction logs of entry indices, one index a word.
 module cal_update_log
   import cal_pkg::*;
 #(
     localparam int unsigned ENTRY_W = $clog2(TXN_MAX_ENTRIES)
 ) (
     input  logic                 clk,
+    input  logic                 rst,
     input  logic                 write,
     input  logic                 write_log,
     input  logic [  ENTRY_W-1:0] write_entry,
@@ -15,46 +16,22 @@ module cal_update_log
     output logic [ILM_IDX_W-1:0] read_index
 );
 
-  localparam int unsigned ROW_W = 64;  // register-file macro row
-  localparam int unsigned LANES = ROW_W / ILM_IDX_W;
-  localparam int unsigned LANE_W = $clog2(LANES);
-  localparam int unsigned ROWS = 2 * TXN_MAX_ENTRIES / LANES;
-  localparam int unsigned ADDR_W = $clog2(ROWS);
-
-  logic [ADDR_W-1:0] write_row;
-  logic [ADDR_W-1:0] read_row;
-  logic [ ROW_W-1:0] write_data;
-  logic [ ROW_W-1:0] write_mask;
-  logic [ ROW_W-1:0] read_data;
-  logic [LANE_W-1:0] read_lane;
+  localparam int unsigned WORDS = 2 * TXN_MAX_ENTRIES;
 
   // The two logs sit in different halves, so the pass reading one log never
-  // meets a stage writing the other in the same row.
-  assign write_row  = {write_log, write_entry[ENTRY_W-1:LANE_W]};
-  assign read_row   = {read_log, read_entry[ENTRY_W-1:LANE_W]};
-  assign write_data = {LANES{write_index}};
-  assign write_mask = ROW_W'({ILM_IDX_W{1'b1}}) << (ILM_IDX_W * write_entry[LANE_W-1:0]);
-
-  cal_rf_2p #(
-      .DEPTH(ROWS),
-      .WIDTH(ROW_W)
+  // meets a stage writing the other at the same word.
+  cal_rf_2p_mapped #(
+      .DEPTH(WORDS),
+      .WIDTH(ILM_IDX_W)
   ) u_log (
       .clk  (clk),
+      .rst  (rst),
       .we   (write),
-      .waddr(write_row),
-      .wdata(write_data),
-      .wmask(write_mask),
+      .waddr({write_log, write_entry}),
+      .wdata(write_index),
       .re   (read),
-      .raddr(read_row),
-      .rdata(read_data)
+      .raddr({read_log, read_entry}),
+      .rdata(read_index)
   );
-
-  always_ff @(posedge clk) begin
-    if (read) begin
-      read_lane <= read_entry[LANE_W-1:0];
-    end
-  end
-
-  assign read_index = read_data[read_lane*ILM_IDX_W+:ILM_IDX_W];
 
 endmodule
