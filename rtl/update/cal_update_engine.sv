@@ -194,7 +194,6 @@ module cal_update_engine
 
   cal_update_log u_log (
       .clk        (clk),
-      .rst        (rst),
       .write      (log_write),
       .write_log  (log_write_sel),
       .write_entry(log_write_entry),
