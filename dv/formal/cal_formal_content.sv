@@ -31,7 +31,6 @@ module cal_formal_content
   localparam int unsigned WORD_W = INDEX_W - NIBBLE_W;
   localparam int unsigned CTRL_WORDS = ILM_ENTRIES / CTRL_PER_WORD;
   localparam int unsigned ENTRY_W = $clog2(TXN_MAX_ENTRIES);
-  localparam int unsigned LANE_W = 2;  // four log entries to a row
   localparam int unsigned CMD_PTR_W = $clog2(CMD_FIFO_DEPTH);
   localparam logic [LABEL_W-1:0] FIRST_LABEL = LABEL_W'(RESERVED_LABELS);
   localparam logic [TXN_COUNT_W-1:0] LIMIT = TXN_COUNT_W'(TXN_MAX_ENTRIES);
@@ -352,12 +351,8 @@ module cal_formal_content
   logic [LOG_READS-1:0][ILM_IDX_W-1:0] log_value;
 
   for (genvar r = 0; r < LOG_READS; r++) begin : g_log
-    logic [63:0] row;
-
-    assign row = u_engine.u_log.u_log.g_macros.g_row[0].g_col[0].u_macro.mem[{
-      log_which[r], log_entry[r][ENTRY_W-1:LANE_W]
-    }];
-    assign log_value[r] = row[log_entry[r][LANE_W-1:0]*ILM_IDX_W+:ILM_IDX_W];
+    assign log_value[r] = log_which[r] ? u_engine.u_log.g_log[1].u_log.g_flops.store[log_entry[r]] :
+        u_engine.u_log.g_log[0].u_log.g_flops.store[log_entry[r]];
   end
 
   // Entries pending in the open transaction, over the whole shadow

@@ -344,20 +344,15 @@ module cal_formal_top
   // sits, which keeps the induction to one RAM word per FIFO instead of every word.
   localparam int unsigned KEY_W = $bits(cal_lookup_req_t) + $bits(cal_cause_e) + $bits(cal_hdr_t);
   localparam int unsigned RESULT_W = $bits(cal_result_t);
-  localparam int unsigned MACRO_WIDTH = 64;
-  localparam int unsigned SEQ_COLUMN = (RESULT_W - SEQ_W) / MACRO_WIDTH;
-  localparam int unsigned SEQ_AT = RESULT_W - SEQ_W - SEQ_COLUMN * MACRO_WIDTH;
+  localparam int unsigned MACRO_WIDTH = 34;
+  localparam int unsigned RESULT_COLS = (RESULT_W + MACRO_WIDTH - 1) / MACRO_WIDTH;
   localparam int unsigned KEY_AW = $clog2(KEY_FIFO_DEPTH);
   localparam int unsigned KEY_LEVEL_W = $clog2(KEY_FIFO_DEPTH + 1);
   localparam int unsigned RESULT_AW = $clog2(RESULT_FIFO_DEPTH);
   localparam int unsigned RESULT_LEVEL_W = $clog2(RESULT_FIFO_DEPTH + 1);
   localparam int unsigned OUT_DEPTH = 3;
-  localparam int unsigned ROW_AW = 7;
+  localparam int unsigned BANK_AW = RESULT_AW - 1;
   localparam int unsigned HELD_W = 10;  // frames one pipe can hold, with room to spare
-
-  if ((RESULT_W - 1) / MACRO_WIDTH != SEQ_COLUMN) begin : g_seq_split
-    $error("result seq field spans two macro columns");
-  end
 
   // Probes into the pipes and replicas
   logic [PIPES-1:0] in_valid;
@@ -384,8 +379,11 @@ module cal_formal_top
   logic [PIPES-1:0][SEQ_W-1:0] ram_seq_at;
   logic [PIPES-1:0][1:0] out_at;
   logic [PIPES-1:0][SEQ_W-1:0] out_seq_at;
-  logic [PIPES-1:0][63:0] ram_word_low;
-  logic [PIPES-1:0][63:0] ram_word_high;
+  logic [PIPES-1:0][1:0][RESULT_COLS*MACRO_WIDTH-1:0] bank_word;
+  logic [PIPES-1:0][RESULT_W-1:0] ram_word;
+  logic [PIPES-1:0] held_valid;
+  logic [PIPES-1:0][RESULT_AW-1:0] held_addr;
+  logic [PIPES-1:0][RESULT_W-1:0] held_data;
   logic [PIPES-1:0][RESULT_W-1:0] out_word;
   logic [PIPES-1:0][KEY_W-1:0] key_word;
   logic [PIPES-1:0][RESULT_W-1:0] ram_rdata;
@@ -430,14 +428,28 @@ module cal_formal_top
   assign ram_rdata[1] = u_sched.u_pipe1.u_result_fifo.ram_rdata;
   assign out_word[0] = u_sched.u_pipe0.u_result_fifo.out_store[out_at[0]];
   assign out_word[1] = u_sched.u_pipe1.u_result_fifo.out_store[out_at[1]];
-  assign ram_word_low[0] =
-      u_sched.u_pipe0.u_result_fifo.u_ram.g_macros.g_row[0].g_col[SEQ_COLUMN].u_macro.mem[ram_at[0][ROW_AW-1:0]];
-  assign ram_word_high[0] =
-      u_sched.u_pipe0.u_result_fifo.u_ram.g_macros.g_row[1].g_col[SEQ_COLUMN].u_macro.mem[ram_at[0][ROW_AW-1:0]];
-  assign ram_word_low[1] =
-      u_sched.u_pipe1.u_result_fifo.u_ram.g_macros.g_row[0].g_col[SEQ_COLUMN].u_macro.mem[ram_at[1][ROW_AW-1:0]];
-  assign ram_word_high[1] =
-      u_sched.u_pipe1.u_result_fifo.u_ram.g_macros.g_row[1].g_col[SEQ_COLUMN].u_macro.mem[ram_at[1][ROW_AW-1:0]];
+  assign held_valid[0] = u_sched.u_pipe0.u_result_fifo.u_ram.g_macros.u_banks.held_valid;
+  assign held_valid[1] = u_sched.u_pipe1.u_result_fifo.u_ram.g_macros.u_banks.held_valid;
+  assign held_addr[0] = u_sched.u_pipe0.u_result_fifo.u_ram.g_macros.u_banks.held_addr;
+  assign held_addr[1] = u_sched.u_pipe1.u_result_fifo.u_ram.g_macros.u_banks.held_addr;
+  assign held_data[0] = u_sched.u_pipe0.u_result_fifo.u_ram.g_macros.u_banks.held_data;
+  assign held_data[1] = u_sched.u_pipe1.u_result_fifo.u_ram.g_macros.u_banks.held_data;
+
+  // Word of each bank at the watched address. The result FIFO banks by address parity, and a
+  // write whose bank was busy waits a cycle in the holding register.
+  for (genvar b = 0; b < 2; b++) begin : g_result_bank
+    for (genvar c = 0; c < RESULT_COLS; c++) begin : g_col
+      assign bank_word[0][b][c*MACRO_WIDTH+:MACRO_WIDTH] =
+          u_sched.u_pipe0.u_result_fifo.u_ram.g_macros.u_banks.g_bank[b].u_bank.g_row[0].g_col[c].u_macro.mem[ram_at[0][RESULT_AW-1:1]];
+      assign bank_word[1][b][c*MACRO_WIDTH+:MACRO_WIDTH] =
+          u_sched.u_pipe1.u_result_fifo.u_ram.g_macros.u_banks.g_bank[b].u_bank.g_row[0].g_col[c].u_macro.mem[ram_at[1][RESULT_AW-1:1]];
+    end
+  end
+
+  for (genvar p = 0; p < PIPES; p++) begin : g_ram_word
+    assign ram_word[p] = (held_valid[p] && (held_addr[p] == ram_at[p])) ? held_data[p] :
+        bank_word[p][ram_at[p][0]][RESULT_W-1:0];
+  end
 
   for (genvar p = 0; p < PIPES; p++) begin : g_pipe_invariants
     logic [SEQ_W-1:0] pipe_next;  // number the pipe takes next
@@ -478,8 +490,7 @@ module cal_formal_top
     assign key_at[p] = key_rd_ptr[p] + KEY_AW'(position - after_access);
     assign out_seq_at[p] = out_word[p][RESULT_W-1-:SEQ_W];
     assign ram_rdata_seq[p] = ram_rdata[p][RESULT_W-1-:SEQ_W];
-    assign ram_seq_at[p] = ram_at[p][RESULT_AW-1] ? ram_word_high[p][SEQ_AT+:SEQ_W] :
-        ram_word_low[p][SEQ_AT+:SEQ_W];
+    assign ram_seq_at[p] = ram_word[p][RESULT_W-1-:SEQ_W];
     assign key_seq_at[p] = key_word[p][KEY_W-1-:SEQ_W];
 
     // Key FIFO, credits and the count of frames awaiting an answer
@@ -511,6 +522,14 @@ module cal_formal_top
               (RESULT_LEVEL_W + 1)'(read_pending[p]) + (RESULT_LEVEL_W + 1)'(out_count[p]));
           result_ram_pointers : assert (ram_wr_ptr[p] == ram_rd_ptr[p] + RESULT_AW'(ram_count[p]));
           result_out_count : assert (3'(read_pending[p]) + 3'(out_count[p]) <= 3'(OUT_DEPTH));
+
+          // A held RAM write is the last one, and the next read is in the other bank. Right after
+          // reset the register may hold a stale write, which drains while the FIFO is empty.
+          if (held_valid[p]) begin
+            result_held :
+            assert ((held_addr[p] == ram_wr_ptr[p] - 1'b1 && held_addr[p][0] != ram_rd_ptr[p][0]) ||
+                (result_count[p] == '0 && ram_count[p] == '0 && !read_pending[p] && out_count[p] == '0));
+          end
 
           // Frames held against the numbers handed in and out
           pipe_held : assert (pipe_next - leave_next[p] == {held, 1'b0});
