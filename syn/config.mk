@@ -29,6 +29,12 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# HOLD REPAIR
+# Hold is repaired after the clock tree and after global routing with 30 ps
+# in hand, because detailed routing took up to 19 ps of hold slack from
+# paths into the macros and to the ports when repair stopped at zero.
+export HOLD_SLACK_MARGIN = 30
+
 # FLOORPLAN
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
