@@ -148,6 +148,10 @@ punt queue                         128 beats
 command FIFO                       16
 =================================  ==========
 
+The data buffer, the result FIFOs and the punt queue keep their entries in single-port SRAM macros,
+two banks to each memory, so that one entry is written and one read in every cycle. Nothing of this
+is seen at the ports, and every size and latency figure of this document holds as stated.
+
 A data buffer place holds one input beat as it arrived, with up to four segments of up to three
 frames. The data buffer and result FIFOs absorb the burst of short frames that follows four jumbo frames
 ending together, with every frame pushing two labels, so such a burst at 400 Gb/s loses no frame

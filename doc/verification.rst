@@ -31,11 +31,20 @@ Testbench
   cannot see (``random_ready``, the overrate part of ``edit_overrate``), are checked against the set
   of causes the model allows.
 - Bound checker modules (``dv/checkers``) carry concurrent assertions on every unit's handshakes,
-  FIFOs and invariants, and run in every test.
+  FIFOs and invariants, and run in every test. Every two-port RAM instance is checked against a
+  shadow array (a read returns the last word written there). The parity banks also assert that no
+  write is lost, that a held write reaches its bank in the next cycle while reads keep off that
+  bank, and that a read of the held address returns the held word.
 - Every test starts the device from a random two-state state drawn from its seed.
 
-Unit testbenches exist only for the ingress parser (``dv/unit/ingress``) and the update engine
-(``dv/unit/update``), each with its own model of its rules. The reference model has directed checks
+Unit testbenches exist only for the ingress parser (``dv/unit/ingress``), the update engine
+(``dv/unit/update``) and the two-port RAM wrappers (``dv/unit/common``), each with its own model of
+its rules. The RAM testbench drives both wrappers with the same random traffic and compares every
+read with a plain array. In the ``conflict`` tests the write meets a busy bank in every cycle, and
+half the reads take the address written in the cycle before, which the parity banks answer from
+their holding register. The ``random`` tests add idle cycles and reads of unwritten words. Each
+test runs at three shapes (256 x 40, 1,024 x 8 with two macro rows to a bank, and 64 x 300) and
+ends by reading back every word written. The reference model has directed checks
 of its own (``dv/ref/test_ref.c``), which ``make test`` builds and runs first.
 
 Tests
