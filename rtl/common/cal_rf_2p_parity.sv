@@ -23,7 +23,8 @@ module cal_rf_2p_parity #(
 
   // HOLDING REGISTER
   // A write whose bank is busy waits here for one cycle. The flag reloads every cycle, so it needs
-  // no reset. A stale write left from power-up drains in the first cycle, before any entry is live.
+  // no reset. A stale write from power-up lands or is dropped in the first cycle, before any entry
+  // is live.
   logic held_valid;
   logic [AW-1:0] held_addr;
   logic [WIDTH-1:0] held_data;
