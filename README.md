@@ -72,6 +72,35 @@ generated header [sw/cal_regs.h](sw/cal_regs.h).
 - AXI4-Lite register block. The C register header is generated from the RTL package by
   `sw/gen_regs.py`, and `make lint` fails when the committed header differs from its output.
 
+## Memories
+
+Every memory over 4,096 bits is built from single-port fakeram7 macros, whose signal pins sit far
+enough apart for the router (1.776 um on fakeram7_2048x39, 0.528 um on fakeram7_256x34). Arrays of
+4,096 bits or less stay in flops. The two-port memories write one word and read one in every cycle
+from two banks of fakeram7_256x34, in one of two ways:
+
+| memory | size | banks | macros |
+|---|---|---|---|
+| data buffer | 256 beats of 1,076 bits | by address parity, holding register (`cal_rf_2p`) | 64 |
+| result FIFO, per pipe | 256 results | by address parity, holding register (`cal_rf_2p`) | 10 |
+| punt queue, per lane | 128 rows of 271 bits | two full-depth banks and a bank map (`cal_rf_2p_mapped`) | 16 |
+| transaction logs, two | 256 indices of 16 bits each | flops, 4,096 bits each (`cal_rf_2p`) | none |
+| ILM replicas and shadow | see the specification | fakeram7_2048x39 columns (`cal_sram_sp`) | 27 at 4,096 entries |
+
+The block has 148 fakeram7_256x34 macros, and 27 fakeram7_2048x39 at 4,096 entries (`make synth`).
+
+- Parity banks. A write whose bank is being read waits one cycle in a holding register, and a read
+  of the held address is answered from it. The held write needs its bank in the next cycle, so
+  reads must keep off that bank for one cycle. A FIFO keeps this rule because its reads and writes
+  step through the addresses, and the next read is always in the other bank.
+- Mapped banks. Each bank holds every address, and a write goes to the bank that the read of its
+  cycle leaves free. A map of one bit per address names the bank with the newer copy. Neither
+  access ever waits, whatever the addresses. The punt queue needs this, because a lane reads and
+  writes rows that skip (frames of two segments put lane 0 on every second row), so parity banks
+  would meet a busy bank in every cycle. The map is reset with the queue.
+
+The wrappers keep their read latency of one cycle, so no latency figure of the block changes.
+
 ## Running
 
 The test command is
@@ -90,7 +119,7 @@ Rumur (Debian package `rumur`), and the layout and gate-level targets need OpenR
 |---|---|
 | `lint` | Verilator `-Wall` and slang on the shipped build at 65,536 and 4,096 entries, and the register header check |
 | `elab` | synthesis lint: no latch, combinational loop, undriven or multiply driven net |
-| `test` | the reference model's own checks, unit testbenches of the ingress and update engine, and every top-level test of `dv/tb/tests.txt`, in the simulator with assertions on and random initial state; tshark checks the output label stacks |
+| `test` | the reference model's own checks, unit testbenches of the ingress, the update engine and the two-port RAM wrappers, and every top-level test of `dv/tb/tests.txt`, in the simulator with assertions on and random initial state; tshark checks the output label stacks |
 | `coverage` | the same tests in Verilator, line and branch coverage of `rtl/` |
 | `formal` | SymbiYosys proofs at 16 entries and the editor buffer bounds (see [dv/formal/README.rst](dv/formal/README.rst)) |
 | `mutants` | the 30 rows of `dv/mutants/mutants.tsv` and the targeted rows of `dv/mutants/targeted.tsv`, deliberate test bugs each planted in a copy and run against its test |
@@ -118,16 +147,20 @@ customer's. Throughput counts each frame's bus length plus 20 bytes of preamble 
 | slot writes under 400 Gb/s of 64-byte frames, transactions of 256, 4 and 1 entries | at least 10 M/s | 69.1, 56.8 and 32.0 M/s | `update-rate` |
 | commit effective after reaching the FIFO head with the previous transaction retired | at most 64 cycles | at most 11 cycles over 200 commits | `commit-latency` |
 | clear sweep after reset | `ILM_ENTRIES`/8 cycles | 512 cycles at 4,096 entries, 8,192 at 65,536 | `test` (`txn_sweep_length`) |
-| synthesis at 533 MHz (1,876 ps), ASAP7 slow corner, 65,536 entries | met | estimated slack +18 ps, 192,633 cells, 463 macros | `synth` |
-| the same at 4,096 entries | met | estimated slack +33 ps, 184,542 cells, 94 macros | `synth` |
-| layout of the whole block at 4,096 entries, setup and hold at WC and BC | no negative slack | after global routing: WC setup +308 ps, hold +16 ps; BC setup +506 ps, hold +8 ps; 321,405 cells, 94 macros | `pnr` |
-| layout routing | every net routed, no router DRC violation | not met: 1 open net and 4,564 DRC violations (see known issues) | `pnr` |
+| synthesis at 533 MHz (1,876 ps), ASAP7 slow corner, 65,536 entries | met | estimated slack +9 ps, 238,484 cells, 544 macros | `synth` |
+| the same at 4,096 entries | met | estimated slack +46 ps, 225,249 cells, 175 macros | `synth` |
+| layout of the whole block at 4,096 entries, setup and hold at WC and BC after detailed routing | no negative slack | WC setup +72 ps, hold +30 ps; BC setup +465 ps, hold +6 ps; 435,955 standard cells, 175 macros, die 455,846 um2 | `pnr` |
+| layout routing, whole block | every net routed, no router DRC violation | met: 0 open nets, 0 DRC violations | `pnr` |
+| layout routing, data buffer alone (`cal_dbuf`, 64 macros) | every net routed, no router DRC violation | met: 0 open nets, 0 DRC violations (hold missed, see known issues) | `pnr-units` (`pnr-unit-cal_dbuf`) |
 
 The update rate and the commit latency are measured at the ports. The rate is limited by the
 testbench's one-at-a-time register writes, so it is a lower bound, and the commit figure includes a
 register read, so it is an upper bound. The synthesis slack is the tool's estimate after buffering.
-The layout slacks are those of the flow's reports after global routing, because detailed routing
-did not close and the flow stops there.
+The layout slacks are those of the flow's final reports, after detailed routing. The first layout
+with the new storage also routed with no open net and no DRC violation, but detailed routing took
+up to 19 ps of hold slack that repair had left at zero (BC -19.14 ps at a punt output port, WC
+-4.55 ps at the `rst` input). `syn/config.mk` now repairs hold with 30 ps in hand, and the second
+layout, in the table, took 2,503 s on 4 threads.
 
 Verification results, also on this tree:
 
@@ -135,8 +168,8 @@ Verification results, also on this tree:
 |---|---|---|
 | lint (Verilator `-Wall`, slang) at both sizes, register header | clean | `lint` |
 | synthesis lint | no latch, loop, undriven or multiply driven net | `elab` |
-| reference model checks, unit and top-level tests | all pass | `test` |
-| line and branch coverage of `rtl/` in Verilator | 98.0 % of line points (971 of 991), 98.5 % of branch points (1,109 of 1,126), 8 exclusions with reasons | `coverage` |
+| reference model checks, unit and top-level tests | all 95 pass | `test` |
+| line and branch coverage of `rtl/` in Verilator | 98.1 % of line points (1,042 of 1,062), 98.3 % of branch points (1,187 of 1,208), 8 exclusions with reasons, every cover point reached | `coverage` |
 | mutants (30 drawn and 1 targeted deliberate test bug, in copies) | 31 of 31 killed | `mutants` |
 | proofs at 16 entries, with reset in any cycle and refused pushes | full proofs of result order, progress, commit atomicity, defined operations, command FIFO order with the refusal rule, and committed content; `commit` bounded to depth 21 | `formal` |
 | editor punt buffer (8 segments) and event queue (8 events) | never exceeded, checked from reset to depth 11; a full punt buffer is reached | `formal` |
@@ -144,23 +177,23 @@ Verification results, also on this tree:
 | random test, four seeds | 8.46 M frames in 27.1 M cycles with 96 resets in mid-traffic, all pass | `random-long` |
 | synthesized netlist at 4,096 entries, `commit_traffic` against the model from unknown values | passes, 4,111 frames, tshark checked 3,921 forwarded frames | `gate-sim` |
 | synthesized netlist started from unknown values | every control output known in 2,000 cycles after reset, with idle inputs at 0 and at X; a copy with `irq` left unknown is reported | `gate-reset` |
-| synthesized netlist against the RTL | equivalent (exit 0), macros compared at their pins | `equiv-synth` |
-| netlist after global routing against the RTL | equivalent (exit 0), macros compared at their pins, tap cells left out | `equiv` |
+| synthesized netlist against the RTL | equivalent (exit 0), 175 macros compared at their pins | `equiv-synth` |
+| routed netlist that `make pnr` writes, against the RTL | equivalent (exit 0), 175 macros compared at their pins, tap cells left out | `equiv` |
+
+Every row above was measured again after the move to two-bank storage, except these, which were
+last run on the tree before it: `model` (the Murphi models follow the protocol, not the RTL),
+`random-long`, and of `mutants` every row but M04 and M28. Those two, whose file or
+RAM changed, are killed again (`make mutants MUTANT_IDS="M04 M28"`).
 
 ## Known issues
 
-- Routing of the layout does not close. `make pnr` leaves 4,564 router DRC violations and 1 open net
-  on this tree. A macro halo of 6 by 2 um left far fewer violations than the 2 by 2 um first tried,
-  so `syn/config.mk` keeps 6 by 2. Of the 4,563 markers,
-  4,470 lie within 0.5 um of the pin edge of a `fakeregfile_128x64` macro: 2,053 at the data buffer,
-  1,400 at the punt queue and 1,017 at the result FIFOs of the lookup scheduler. That macro carries
-  its signal pins on M4 every 0.144 um, 0.024 um from its own M4 supply rectangles, so a pin beside a
-  supply rectangle cannot be reached without a spacing violation. Laid out unit by unit
-  (`make pnr-units`), the editor, the register block and the ILM replica route clean. A register-file
-  macro with reachable pins is needed.
-- Because detailed routing does not close, the flow writes no routed netlist, and `make equiv` on it
-  cannot run. The netlist after global routing, which detailed routing does not change, is proved
-  equal to the RTL instead, as the table says.
+- In the one run of `make coverage formal` on this tree, at a machine load average of 15 to 20, the
+  editor's `punt` bound ran past its 600 s limit and failed. Run again alone (`make formal-editor`)
+  it passed in 554 s, so at such loads it sits close to the limit. The editor is not changed here.
+- Laid out alone, the data buffer routes clean but misses hold (BC -110 ps, WC -2.85 ps at its
+  own read-data ports), because hold repair stopped at its limit of 9,428 buffers. The unit run was
+  made before the hold margin was set, and of `make pnr-units` only `pnr-unit-cal_dbuf` was run. The
+  whole block meets hold.
 - The command-level commit rule (a frame reads the content committed before its number) is joined
   from three full proofs (`fifo`, `content`, `atomic`) by an argument in
   [dv/formal/README.rst](dv/formal/README.rst), not by one proof. The direct `commit` task is bounded
