@@ -17,7 +17,7 @@ RTL_LIST := rtl/cal_rtl.f
 UNITS := common ingress lookup update editor exception regs
 UNIT_LISTS := $(foreach unit,$(UNITS),rtl/$(unit)/$(unit).f)
 MODEL_LIST := dv/models/models.f
-MACROS := fakeram7_2048x39 fakeregfile_128x64
+MACROS := fakeram7_2048x39 fakeram7_256x34
 SIZES := 65536 4096
 
 # RESOLVER
@@ -72,11 +72,13 @@ TB_REF := $(or $(filter-out dv/ref/test_%.c,$(wildcard dv/ref/*.c)),dv/ref/*.c)
 TB_SOURCES = $(addprefix -f ,$(TB_FILES)) $(TB_REF)
 
 # Unit testbenches list their own sources, design files included
-UNIT_TBS := ingress update
+UNIT_TBS := ingress update common
 UNIT_TOP_ingress := cal_ingress_tb
 UNIT_DUT_ingress := cal_ingress
 UNIT_TOP_update := cal_update_tb
 UNIT_DUT_update := cal_update_engine
+UNIT_TOP_common := cal_rf_2p_tb
+UNIT_DUT_common := cal_rf_2p
 
 # MODEL CHECKING
 RUMUR ?= rumur
