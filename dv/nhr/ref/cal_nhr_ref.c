@@ -7,13 +7,14 @@
 
 #define KEY_BYTES 64
 #define WINDOW_BYTES 96
-#define FRAME_BYTES_MAX 9216
+#define STORED_BYTES 16384 /* frame bytes kept for the key line, the hash needs 96 */
 #define GROUPS 1024
 #define TXN_ENTRY_LIMIT 256
 #define K_MAX 12
 #define CRC_POLY 0x04C11DB7u
 #define NEVER 0xFFFFFFFFu
 #define OUTCOMES_MAX 256
+#define VERSIONS_MAX 16
 #define TEXT_MAX 4096
 
 /* Cycles from window completion to the select stage, and from select to output start */
@@ -27,6 +28,12 @@
 #define KIND_IPV6 2
 #define KIND_MAC 3
 #define KIND_ENTROPY 4
+
+#define PLANT_SEL 0x01u
+#define PLANT_PEND 0x02u
+#define PLANT_TAG 0x04u
+#define PLANT_LIVE 0x08u
+#define PLANT_DONE 0x10u
 
 #define FIELDS_LABELS 0x01u
 #define FIELDS_ADDRESSES 0x02u
@@ -55,6 +62,7 @@ typedef struct {
 
 typedef struct {
   unsigned id;
+  unsigned serial; /* push order of the COMMIT */
   int boundary_known;
   unsigned boundary;
   int retired;
@@ -107,6 +115,18 @@ typedef struct {
   int position; /* NH content: 0 settled, then one for each commit of unknown boundary */
 } outcome_t;
 
+/* A drop whose cause depends on the side of a boundary not yet reported */
+typedef struct {
+  unsigned seq;
+  unsigned long long place;
+  int low; /* NH content positions still possible */
+  int high;
+  int commits[VERSIONS_MAX];
+  unsigned causes_at[VERSIONS_MAX];
+  unsigned causes;
+  int counted; /* under one cause already, so the boundary can only refuse it */
+} open_drop_t;
+
 enum { MODE_HUNT, MODE_FRAME, MODE_REFUSED };
 
 /* MODEL STATE */
@@ -133,6 +153,8 @@ static struct {
 
   unsigned *staged_stamp;
   slot_t *staged_slot;
+  unsigned char *planted; /* PLANT_ bits of the control nibble, by NH entry */
+  slot_t *planted_slot;   /* two per NH entry */
   unsigned open_stamp;
   unsigned open_entries[TXN_ENTRY_LIMIT];
   int open_count;
@@ -153,6 +175,9 @@ static struct {
   pending_up_t *pending;
   int pending_count;
   int pending_room;
+  open_drop_t *open_drops;
+  int open_drop_count;
+  int open_drop_room;
 
   unsigned long long counters[CAL_NHR_COUNTERS];
   unsigned long long spread[CAL_NHR_COUNTERS];
@@ -170,12 +195,12 @@ static struct {
 
   unsigned last_window_cycle;
 
-  unsigned char frame[FRAME_BYTES_MAX];
+  unsigned char frame[STORED_BYTES];
   outcome_t outcomes[OUTCOMES_MAX];
   int outcome_count;
   char text[TEXT_MAX];
   char key_text[2 * KEY_BYTES + 1];
-  char line[2 * KEY_BYTES + 2 + 2 * FRAME_BYTES_MAX + 1];
+  char line[2 * KEY_BYTES + 2 + 2 * STORED_BYTES + 1];
 } m;
 
 static const char *const cause_names[] = {"NONE",           "CONTRACT",     "NH_RANGE", "NH_MISS",
@@ -235,6 +260,16 @@ static unsigned change_last(const change_t *change, unsigned after_settle) {
   return add_cycles(settled_by(change->serial), after_settle);
 }
 
+/* A plain write pushed before a COMMIT has landed by the time that commit flips, so every frame
+   at or past its boundary sees it. landed_serial is the push order of that COMMIT, 0 for none. */
+static int change_certain(const change_t *change, unsigned earliest, unsigned after_settle,
+                          unsigned landed_serial) {
+  if (!change->is_event && change->serial < landed_serial) {
+    return 1;
+  }
+  return change_last(change, after_settle) <= earliest;
+}
+
 /* WORD HISTORIES */
 static void word_append(word_history_t *word, const change_t *change) {
   if (word->count == word->room) {
@@ -251,8 +286,10 @@ static void prot_fold_value(word_history_t *word, const change_t *change) {
 }
 
 /* Folds in the changes that every frame from now on sees. Windows complete in number order. */
-static void word_fold(word_history_t *word, unsigned earliest, unsigned after_settle, int prot) {
-  while (word->head < word->count && change_last(&word->list[word->head], after_settle) <= earliest) {
+static void word_fold(word_history_t *word, unsigned earliest, unsigned after_settle,
+                      unsigned landed_serial, int prot) {
+  while (word->head < word->count &&
+         change_certain(&word->list[word->head], earliest, after_settle, landed_serial)) {
     if (prot) {
       prot_fold_value(word, &word->list[word->head]);
     } else {
@@ -269,7 +306,8 @@ static void word_fold(word_history_t *word, unsigned earliest, unsigned after_se
 
 /* Values a read in cycles earliest to latest can return, the settled one first */
 static int word_values(const word_history_t *word, unsigned earliest, unsigned latest,
-                       unsigned after_settle, unsigned long long *a, unsigned long long *b, int room) {
+                       unsigned after_settle, unsigned landed_serial, unsigned long long *a,
+                       unsigned long long *b, int room) {
   int count = 1;
   int i;
 
@@ -277,7 +315,7 @@ static int word_values(const word_history_t *word, unsigned earliest, unsigned l
   b[0] = word->b;
   for (i = word->head; i < word->count && count < room; i++) {
     const change_t *change = &word->list[i];
-    if (change_last(change, after_settle) <= earliest) {
+    if (change_certain(change, earliest, after_settle, landed_serial)) {
       count = 0;
     }
     if (count == 0 || change->first_cycle <= latest) {
@@ -366,8 +404,11 @@ static void free_all(void) {
   free(m.commits);
   free(m.staged_stamp);
   free(m.staged_slot);
+  free(m.planted);
+  free(m.planted_slot);
   free(m.settles);
   free(m.pending);
+  free(m.open_drops);
   free(m.start_place);
 }
 
@@ -388,8 +429,10 @@ int cal_nhr_ref_init(unsigned nh_entries, unsigned buckets, unsigned paths) {
   m.path = (word_history_t *)calloc(paths, sizeof(word_history_t));
   m.staged_stamp = (unsigned *)calloc(nh_entries, sizeof(unsigned));
   m.staged_slot = (slot_t *)calloc(nh_entries, sizeof(slot_t));
+  m.planted = (unsigned char *)calloc(nh_entries, 1);
+  m.planted_slot = (slot_t *)calloc(2 * (size_t)nh_entries, sizeof(slot_t));
   if (m.nh == NULL || m.bucket == NULL || m.path == NULL || m.staged_stamp == NULL ||
-      m.staged_slot == NULL) {
+      m.staged_slot == NULL || m.planted == NULL || m.planted_slot == NULL) {
     fprintf(stderr, "cal_nhr_ref: out of memory\n");
     exit(1);
   }
@@ -524,6 +567,7 @@ static void end_commit(void) {
   commit = &m.commits[m.commit_count];
   memset(commit, 0, sizeof(*commit));
   commit->id = m.open_id;
+  commit->serial = m.serial;
   for (i = 0; i < m.open_count; i++) {
     unsigned index = m.open_entries[i];
     version_append(index, m.commit_count, &m.staged_slot[index]);
@@ -575,6 +619,10 @@ static int do_stage(unsigned w0, unsigned w1) {
   if (slot.type == 3 || (slot.type == CAL_NHR_SLOT_GROUP && !group_fits(slot.index, slot.k)) ||
       (slot.type == CAL_NHR_SLOT_PATH && slot.index >= m.paths)) {
     return refuse_stage(CAL_NHR_ERR_STAGE_SLOT);
+  }
+  /* The model follows no transaction through planted content */
+  if (m.planted[nh] & PLANT_DONE) {
+    return CAL_NHR_E_ARGUMENT;
   }
   restage = m.staged_stamp[nh] == m.open_stamp;
   if (!restage && m.open_count == TXN_ENTRY_LIMIT) {
@@ -793,6 +841,75 @@ static int commit_by_id(unsigned txn_id) {
   return -1;
 }
 
+static unsigned one_cause(unsigned causes) {
+  unsigned cause;
+
+  for (cause = 1; cause <= CAL_NHR_CAUSE_PATH_DOWN; cause++) {
+    if (causes == (1u << cause)) {
+      return cause;
+    }
+  }
+  return 0;
+}
+
+/* Moves drops that this boundary decides from the spread to their own counter. Returns 0 when a
+   drop matches no side of it. */
+static int narrow_open_drops(int commit, unsigned boundary) {
+  int legal = 1;
+  int kept = 0;
+  int i;
+  int j;
+
+  for (i = 0; i < m.open_drop_count; i++) {
+    open_drop_t *drop = &m.open_drops[i];
+    unsigned causes = 0;
+    unsigned cause;
+
+    for (j = 1; j < VERSIONS_MAX; j++) {
+      if (drop->commits[j] != commit) {
+        continue;
+      }
+      if (seq_at_or_after(drop->seq, boundary)) {
+        drop->low = drop->low > j ? drop->low : j;
+      } else {
+        drop->high = drop->high < j - 1 ? drop->high : j - 1;
+      }
+    }
+    for (j = drop->low; j <= drop->high; j++) {
+      causes |= drop->causes_at[j];
+    }
+    if (causes == 0) {
+      legal = 0;
+      continue;
+    }
+    if (drop->counted) {
+      if (drop->low < drop->high) {
+        m.open_drops[kept++] = *drop;
+      }
+      continue;
+    }
+
+    for (cause = 1; cause <= CAL_NHR_CAUSE_PATH_DOWN; cause++) {
+      if ((drop->causes & ~causes) & (1u << cause)) {
+        m.spread[cause]--;
+      }
+    }
+    if (one_cause(causes)) {
+      m.spread[one_cause(causes)]--;
+      m.counters[one_cause(causes)]++;
+    }
+    if (m.sticky_valid && m.sticky_place == drop->place) {
+      m.sticky_mask = causes;
+    }
+    drop->causes = causes;
+    if (!one_cause(causes) && drop->low < drop->high) {
+      m.open_drops[kept++] = *drop;
+    }
+  }
+  m.open_drop_count = kept;
+  return legal;
+}
+
 int cal_nhr_ref_boundary(unsigned txn_id, unsigned boundary) {
   int i = commit_by_id(txn_id);
   commit_t *commit;
@@ -817,6 +934,9 @@ int cal_nhr_ref_boundary(unsigned txn_id, unsigned boundary) {
     legal = 0;
   }
   if (commit->has_after && !seq_at_or_after(commit->after_min, boundary)) {
+    legal = 0;
+  }
+  if (!narrow_open_drops(i, boundary)) {
     legal = 0;
   }
   return legal ? 0 : CAL_NHR_E_ILLEGAL;
@@ -1118,7 +1238,7 @@ unsigned cal_nhr_ref_hash_buf(const unsigned char *frame, int len, unsigned char
 
 /* FRAMES */
 void cal_nhr_ref_in_byte(int index, int value) {
-  if (index >= 0 && index < FRAME_BYTES_MAX) {
+  if (index >= 0 && index < STORED_BYTES) {
     m.frame[index] = (unsigned char)value;
   }
 }
@@ -1127,7 +1247,7 @@ static int clamp_len(int len) {
   if (len < 0) {
     return 0;
   }
-  return len > FRAME_BYTES_MAX ? FRAME_BYTES_MAX : len;
+  return len > STORED_BYTES ? STORED_BYTES : len;
 }
 
 unsigned cal_nhr_ref_hash(int len) {
@@ -1195,6 +1315,7 @@ typedef struct {
   unsigned read_last;
   unsigned select_first;
   unsigned select_last;
+  unsigned landed_serial;
 } timing_t;
 
 static void resolve_path(unsigned index, const timing_t *t, int position) {
@@ -1207,8 +1328,9 @@ static void resolve_path(unsigned index, const timing_t *t, int position) {
     add_outcome(0, 0, 0, CAL_NHR_CAUSE_PATH_INVALID, position);
     return;
   }
-  word_fold(&m.path[index], t->read_first, 0, 0);
-  count = word_values(&m.path[index], t->read_first, t->read_last, 0, primary, backup, 16);
+  word_fold(&m.path[index], t->read_first, 0, t->landed_serial, 0);
+  count = word_values(&m.path[index], t->read_first, t->read_last, 0, t->landed_serial, primary,
+                      backup, 16);
   for (i = 0; i < count; i++) {
     unsigned primary_down;
     unsigned backup_down;
@@ -1258,8 +1380,9 @@ static void resolve_slot(const slot_t *slot, unsigned hash, const timing_t *t, i
     return;
   }
   index = slot->index | (hash & ((1u << slot->k) - 1));
-  word_fold(&m.bucket[index], t->read_first, 0, 0);
-  count = word_values(&m.bucket[index], t->read_first, t->read_last, 0, bucket, unused, 16);
+  word_fold(&m.bucket[index], t->read_first, 0, t->landed_serial, 0);
+  count = word_values(&m.bucket[index], t->read_first, t->read_last, 0, t->landed_serial, bucket,
+                      unused, 16);
   for (i = 0; i < count; i++) {
     if (!((bucket[i] >> 16) & 1)) {
       add_outcome(0, 0, 0, CAL_NHR_CAUSE_BUCKET_INVALID, position);
@@ -1289,6 +1412,65 @@ static unsigned drain_limit(unsigned seq) {
   return limit;
 }
 
+/* The last commit at or below this frame's number */
+static unsigned landed_serial(unsigned seq) {
+  int i;
+
+  for (i = m.commit_count - 1; i >= 0; i--) {
+    const commit_t *commit = &m.commits[i];
+    if (commit->boundary_known && seq_at_or_after(seq, commit->boundary)) {
+      return commit->serial;
+    }
+  }
+  return 0;
+}
+
+/* Committed tags the frame can hold, bit 0 for tag 0 and bit 1 for tag 1. Every commit flips the
+   tag, so the tag is the parity of the commits at or below the frame's number. */
+static unsigned frame_epochs(unsigned seq) {
+  int low = 0;
+  int high = m.commit_count;
+  unsigned epochs = 0;
+  int i;
+
+  for (i = m.commit_count - 1; i >= 0; i--) {
+    if (!m.commits[i].boundary_known) {
+      continue;
+    }
+    if (seq_at_or_after(seq, m.commits[i].boundary)) {
+      low = i + 1;
+      break;
+    }
+    high = i;
+  }
+  for (i = low; i <= high && i <= low + 1; i++) {
+    epochs |= 1u << (i & 1);
+  }
+  return epochs;
+}
+
+/* Planted control and slots choose the slot by the rule of the replicas */
+static void resolve_planted(unsigned nh, unsigned seq, unsigned hash, const timing_t *t) {
+  unsigned control = m.planted[nh];
+  unsigned sel = control & PLANT_SEL;
+  unsigned tag = (control & PLANT_TAG) ? 1 : 0;
+  unsigned epochs = frame_epochs(seq);
+  unsigned epoch;
+
+  for (epoch = 0; epoch < 2; epoch++) {
+    if (!((epochs >> epoch) & 1)) {
+      continue;
+    }
+    if ((control & PLANT_PEND) && tag == epoch) {
+      resolve_slot(&m.planted_slot[2 * nh + (sel ^ 1)], hash, t, 0);
+    } else if (control & PLANT_LIVE) {
+      resolve_slot(&m.planted_slot[2 * nh + sel], hash, t, 0);
+    } else {
+      add_outcome(0, 0, 0, CAL_NHR_CAUSE_NH_MISS, 0);
+    }
+  }
+}
+
 /* Content of one NH entry for a frame: the settled version, then one per unknown boundary */
 static int nh_versions(unsigned nh, unsigned seq, const version_t **list, int *commits) {
   static const version_t empty = {-1, {0, 0, 0}};
@@ -1313,7 +1495,7 @@ static int nh_versions(unsigned nh, unsigned seq, const version_t **list, int *c
 
   list[count] = &entry->list[entry->head];
   commits[count++] = entry->list[entry->head].commit;
-  for (i = entry->head + 1; i < entry->count && count < 16; i++) {
+  for (i = entry->head + 1; i < entry->count && count < VERSIONS_MAX; i++) {
     const commit_t *commit = &m.commits[entry->list[i].commit];
     if (commit->boundary_known) {
       if (!seq_at_or_after(seq, commit->boundary)) {
@@ -1408,10 +1590,35 @@ static void count_frame(unsigned seq, int flags, const outcome_t *chosen, unsign
   sticky_name(place, causes);
 }
 
+static void note_open_drop(unsigned seq, const int *commits, int versions, unsigned causes) {
+  open_drop_t *drop;
+  int i;
+
+  if (m.open_drop_count == m.open_drop_room) {
+    m.open_drops = (open_drop_t *)grow(m.open_drops, &m.open_drop_room, sizeof(open_drop_t), 64);
+  }
+  drop = &m.open_drops[m.open_drop_count++];
+  memset(drop, 0, sizeof(*drop));
+  drop->seq = seq;
+  drop->place = frame_place(seq);
+  drop->low = 0;
+  drop->high = versions - 1;
+  drop->causes = causes;
+  drop->counted = one_cause(causes) != 0;
+  for (i = 0; i < VERSIONS_MAX; i++) {
+    drop->commits[i] = i < versions ? commits[i] : -2;
+  }
+  for (i = 0; i < m.outcome_count; i++) {
+    if (!m.outcomes[i].forwarded) {
+      drop->causes_at[m.outcomes[i].position] |= 1u << m.outcomes[i].cause;
+    }
+  }
+}
+
 int cal_nhr_ref_frame(unsigned seq, int len, unsigned nh, int flags, unsigned window_cycle,
                       unsigned out_cycle, int forwarded, unsigned dest, unsigned adj, int backup) {
-  const version_t *versions[16];
-  int commits[16];
+  const version_t *versions[VERSIONS_MAX];
+  int commits[VERSIONS_MAX];
   int version_count = 0;
   unsigned hash;
   unsigned causes = 0;
@@ -1421,7 +1628,7 @@ int cal_nhr_ref_frame(unsigned seq, int len, unsigned nh, int flags, unsigned wi
   int chosen = -1;
   int i;
 
-  if (m.nh_entries == 0 || len < 0 || len > FRAME_BYTES_MAX) {
+  if (m.nh_entries == 0 || len < 0) {
     return CAL_NHR_E_ARGUMENT;
   }
   if (window_cycle < m.last_window_cycle) {
@@ -1440,10 +1647,11 @@ int cal_nhr_ref_frame(unsigned seq, int len, unsigned nh, int flags, unsigned wi
   if (t.select_last < t.select_first) {
     t.select_last = t.select_first;
   }
+  t.landed_serial = landed_serial(seq);
 
   for (i = 0; i < GROUPS; i++) {
     if (m.prot[i].count) {
-      word_fold(&m.prot[i], t.select_first, COMMAND_TO_SELECT, 1);
+      word_fold(&m.prot[i], t.select_first, COMMAND_TO_SELECT, 0, 1);
     }
   }
 
@@ -1454,9 +1662,13 @@ int cal_nhr_ref_frame(unsigned seq, int len, unsigned nh, int flags, unsigned wi
     add_outcome(0, 0, 0, CAL_NHR_CAUSE_NH_RANGE, 0);
   } else {
     hash = cal_nhr_ref_hash(len);
-    version_count = nh_versions(nh & 0xFFFF, seq, versions, commits);
-    for (i = 0; i < version_count; i++) {
-      resolve_slot(&versions[i]->slot, hash, &t, i);
+    if (m.planted[nh & 0xFFFF] & PLANT_DONE) {
+      resolve_planted(nh & 0xFFFF, seq, hash, &t);
+    } else {
+      version_count = nh_versions(nh & 0xFFFF, seq, versions, commits);
+      for (i = 0; i < version_count; i++) {
+        resolve_slot(&versions[i]->slot, hash, &t, i);
+      }
     }
   }
 
@@ -1488,6 +1700,9 @@ int cal_nhr_ref_frame(unsigned seq, int len, unsigned nh, int flags, unsigned wi
     pin_boundaries(seq, commits, version_count, first, last);
   }
   count_frame(seq, flags, &m.outcomes[chosen], causes);
+  if (version_count > 1 && !forwarded) {
+    note_open_drop(seq, commits, version_count, causes);
+  }
   return 1;
 }
 
@@ -1549,4 +1764,52 @@ void cal_nhr_ref_sticky_clear(void) {
   m.sticky_valid = 0;
   m.sticky_mask = 0;
   m.sticky_place = 0;
+}
+
+/* BACKDOOR CONTENT */
+int cal_nhr_ref_plant_control(unsigned nh, int live, int tag, int pend, int sel) {
+  if (nh >= m.nh_entries) {
+    return CAL_NHR_E_ILLEGAL;
+  }
+  m.planted[nh] = (unsigned char)(PLANT_DONE | (live ? PLANT_LIVE : 0) | (tag ? PLANT_TAG : 0) |
+                                  (pend ? PLANT_PEND : 0) | (sel ? PLANT_SEL : 0));
+  return 0;
+}
+
+int cal_nhr_ref_plant_slot(unsigned nh, int slot, unsigned type, unsigned index, unsigned k) {
+  slot_t *planted;
+
+  if (nh >= m.nh_entries || slot < 0 || slot > 1) {
+    return CAL_NHR_E_ILLEGAL;
+  }
+  planted = &m.planted_slot[2 * nh + (unsigned)slot];
+  planted->type = type & 3;
+  planted->index = index & 0xFFFF;
+  planted->k = k & 0xF;
+  m.planted[nh] |= PLANT_DONE;
+  return 0;
+}
+
+int cal_nhr_ref_plant_bucket(unsigned bucket, int valid, unsigned path) {
+  if (bucket >= m.buckets) {
+    return CAL_NHR_E_ILLEGAL;
+  }
+  m.bucket[bucket].a = (unsigned long long)(valid != 0) << 16 | (path & 0xFFFF);
+  return 0;
+}
+
+int cal_nhr_ref_plant_hop(unsigned path, int backup, int valid, unsigned group, unsigned adj,
+                          unsigned dest) {
+  unsigned long long hop;
+
+  if (path >= m.paths) {
+    return CAL_NHR_E_ILLEGAL;
+  }
+  hop = hop_pack(valid != 0, group, adj, dest);
+  if (backup) {
+    m.path[path].b = hop;
+  } else {
+    m.path[path].a = hop;
+  }
+  return 0;
 }

@@ -122,6 +122,13 @@ unsigned cal_nhr_ref_sticky(void);
 unsigned cal_nhr_ref_sticky_allowed(void);
 void cal_nhr_ref_sticky_clear(void);
 
+/* BACKDOOR CONTENT, SET AS IS */
+int cal_nhr_ref_plant_control(unsigned nh, int live, int tag, int pend, int sel);
+int cal_nhr_ref_plant_slot(unsigned nh, int slot, unsigned type, unsigned index, unsigned k);
+int cal_nhr_ref_plant_bucket(unsigned bucket, int valid, unsigned path);
+int cal_nhr_ref_plant_hop(unsigned path, int backup, int valid, unsigned group, unsigned adj,
+                          unsigned dest);
+
 /* PLAIN BUFFERS, FOR C CALLERS */
 unsigned cal_nhr_ref_hash_buf(const unsigned char *frame, int len, unsigned char key[64]);
 

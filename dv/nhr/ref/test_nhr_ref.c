@@ -4,7 +4,7 @@
 
 #include "cal_nhr_ref.h"
 
-#define FRAME_MAX 9216
+#define FRAME_MAX 20000
 #define NH_ENTRIES 16384
 #define BUCKETS 16384
 #define PATHS 4096
@@ -133,8 +133,21 @@ static void stage_frame(const frame_t *frame) {
   }
 }
 
+/* Key lines of the directed frames, for tshark_nhr_check.py at its default settings */
+static FILE *directed_keys;
+
+static void directed_keys_end(void) {
+  if (directed_keys != NULL) {
+    fclose(directed_keys);
+    directed_keys = NULL;
+  }
+}
+
 static void check_key(const frame_t *frame, const char *key, unsigned hash) {
   stage_frame(frame);
+  if (directed_keys != NULL) {
+    fprintf(directed_keys, "%s\n", cal_nhr_ref_key_line(frame->len));
+  }
   CHECK(strcmp(cal_nhr_ref_key(frame->len), key) == 0);
   CHECK_EQ(cal_nhr_ref_hash(frame->len), hash);
   if (strcmp(cal_nhr_ref_key(frame->len), key) != 0) {
@@ -303,6 +316,62 @@ static void test_hash(void) {
               0x2aa1c93bu);
   }
 
+  /* IPv4 header length below 5 under a label keeps the addresses and protocol, not the ports */
+  {
+    static const unsigned types[] = {0x8847};
+    static const unsigned labels[] = {1000};
+    frame_start(&frame, 100);
+    offset = frame_types(&frame, types, 1);
+    offset = frame_labels(&frame, offset, labels, 1, 1);
+    frame_ipv4(&frame, offset, 5, 17, 0, 1234, 5678);
+    frame.bytes[offset] = 0x43;
+    check_key(&frame,
+              "003e8000000000000000000000000000000000000000000000000000000000000a01000100000000"
+              "00000000000000000a020002000001100000000100000000",
+              0x94d38ffcu);
+  }
+
+  /* a cut IPv4 header whose total length says 16 keeps what lies within the frame */
+  {
+    static const unsigned types[] = {0x0800};
+    frame_start(&frame, 60);
+    offset = frame_types(&frame, types, 1);
+    frame_ipv4(&frame, offset, 5, 17, 0, 1, 2);
+    put16(&frame.bytes[offset + 2], 16);
+    frame.len = 30;
+    check_key(&frame,
+              "00000000000000000000000000000000000000000000000000000000000000000a01000100000000"
+              "000000000000000000000000000001100000000100000000",
+              0x3743aaeeu);
+  }
+
+  /* length fields play no part, so a zero IPv6 payload length keeps the ports */
+  {
+    static const unsigned types[] = {0x86DD};
+    frame_start(&frame, 58);
+    offset = frame_types(&frame, types, 1);
+    frame_ipv6(&frame, offset, 0xCDEF0, 17, 53, 5353);
+    put16(&frame.bytes[offset + 4], 0);
+    check_key(&frame,
+              "000000000000000000000000000000000000000020010db80000000000000000000000012001"
+              "0db8000000000000000000000002cdef011003514e9200000000",
+              0xb759b0cfu);
+  }
+
+  /* an IPv6 payload whose bytes 1 and 2 are ff 03, as in PPP framing */
+  {
+    static const unsigned types[] = {0x8847};
+    static const unsigned labels[] = {1000};
+    frame_start(&frame, 120);
+    offset = frame_types(&frame, types, 1);
+    offset = frame_labels(&frame, offset, labels, 1, 1);
+    frame_ipv6(&frame, offset, 0xF0333, 6, 80, 443);
+    check_key(&frame,
+              "003e80000000000000000000000000000000000020010db80000000000000000000000012001"
+              "0db8000000000000000000000002f033306005001bb200000000",
+              0xaf5b1adfu);
+  }
+
   /* popped IPv6 */
   {
     static const unsigned types[] = {0x86DD};
@@ -371,6 +440,7 @@ static void test_hash(void) {
   }
 
   /* labels disabled: the indicator is not followed */
+  directed_keys_end();
   {
     static const unsigned types[] = {0x8847};
     static const unsigned labels[] = {500, 7, 123456};
@@ -755,6 +825,200 @@ static void test_boundary(void) {
   CHECK_EQ(cal_nhr_ref_boundary(4, 0x80000010u), 0);
 }
 
+/* PLAIN WRITES LANDED BY A COMMIT */
+static void test_landed_writes(void) {
+  static const hop_t first = {1, 0x011, 0x0011, 6};
+  static const hop_t second = {1, 0x022, 0x0022, 6};
+  static const hop_t third = {1, 0x033, 0x0033, 6};
+  frame_t frame;
+
+  cal_nhr_ref_init(NH_ENTRIES, BUCKETS, PATHS);
+  plain_frame(&frame);
+  CHECK_EQ(path_at(1, 1, first, no_hop), 0);
+  CHECK_EQ(protection_at(2, CAL_NHR_OPC_UP, 6), 0);
+  CHECK_EQ(push_at(3, 9, stage_w1(CAL_NHR_SLOT_PATH, 1, 0), 0, (unsigned)CAL_NHR_OPC_STAGE << 28), 0);
+  CHECK_EQ(push_at(4, 0, 0, 0, (unsigned)CAL_NHR_OPC_COMMIT << 28), CAL_NHR_PUSH_COMMITS);
+  cal_nhr_ref_settle(10);
+  CHECK_EQ(cal_nhr_ref_boundary(0, 0), 0);
+
+  /* a write before an empty COMMIT, and one after it */
+  CHECK_EQ(path_at(100, 1, second, no_hop), 0);
+  CHECK_EQ(push_at(130, 0, 0, 0, (unsigned)CAL_NHR_OPC_COMMIT << 28), CAL_NHR_PUSH_COMMITS);
+  CHECK_EQ(path_at(140, 1, third, no_hop), 0);
+  CHECK_EQ(cal_nhr_ref_boundary(1, 5), 0);
+
+  /* below the boundary every write is open */
+  CHECK_EQ(frame_check(2, &frame, 9, 0, 150, 180, 1, first, 0), 1);
+  CHECK_EQ(frame_check(3, &frame, 9, 0, 151, 181, 1, second, 0), 1);
+  CHECK_EQ(frame_check(4, &frame, 9, 0, 152, 182, 1, third, 0), 1);
+
+  /* at or past it the write before the COMMIT has landed, the later one is open */
+  CHECK_EQ(frame_check(5, &frame, 9, 0, 160, 190, 1, first, 0), 0);
+  CHECK_EQ(frame_check(6, &frame, 9, 0, 161, 191, 1, second, 0), 1);
+  CHECK_EQ(frame_check(7, &frame, 9, 0, 162, 192, 1, third, 0), 1);
+  cal_nhr_ref_settle(200);
+  CHECK_EQ(frame_check(8, &frame, 9, 0, 210, 240, 1, second, 0), 0);
+  CHECK_EQ(frame_check(9, &frame, 9, 0, 211, 241, 1, third, 0), 1);
+}
+
+/* DROPS DECIDED BY A LATER BOUNDARY */
+static void test_open_drops(void) {
+  static const hop_t down = {1, 0x044, 0x0044, 6};
+  static const hop_t up = {1, 0x055, 0x0055, 7};
+  frame_t frame;
+  int i;
+
+  cal_nhr_ref_init(NH_ENTRIES, BUCKETS, PATHS);
+  plain_frame(&frame);
+  CHECK_EQ(path_at(1, 1, down, no_hop), 0);
+  CHECK_EQ(path_at(2, 2, up, no_hop), 0);
+  CHECK_EQ(protection_at(3, CAL_NHR_OPC_UP, 7), 0);
+  CHECK_EQ(push_at(4, 9, stage_w1(CAL_NHR_SLOT_PATH, 1, 0), 0, (unsigned)CAL_NHR_OPC_STAGE << 28), 0);
+  CHECK_EQ(push_at(5, 0, 0, 0, (unsigned)CAL_NHR_OPC_COMMIT << 28), CAL_NHR_PUSH_COMMITS);
+  cal_nhr_ref_settle(10);
+
+  /* NH_MISS before the boundary, PATH_DOWN past it, both open until it is known */
+  CHECK_EQ(frame_check(2, &frame, 9, 0, 100, 130, 0, no_hop, 0), 1);
+  CHECK_EQ(frame_check(3, &frame, 9, 0, 101, 131, 0, no_hop, 0), 1);
+  CHECK_EQ(counter(CAL_NHR_CAUSE_NH_MISS) + counter(CAL_NHR_CAUSE_PATH_DOWN), 0);
+  CHECK_EQ(cal_nhr_ref_counter_spread(CAL_NHR_CAUSE_NH_MISS), 2);
+  CHECK_EQ(cal_nhr_ref_counter_spread(CAL_NHR_CAUSE_PATH_DOWN), 2);
+  CHECK_EQ(cal_nhr_ref_sticky_allowed(), 1u << CAL_NHR_CAUSE_NH_MISS | 1u << CAL_NHR_CAUSE_PATH_DOWN);
+
+  CHECK_EQ(cal_nhr_ref_boundary(0, 3), 0);
+  CHECK_EQ(counter(CAL_NHR_CAUSE_NH_MISS), 1);
+  CHECK_EQ(counter(CAL_NHR_CAUSE_PATH_DOWN), 1);
+  for (i = 0; i < CAL_NHR_COUNTERS; i++) {
+    CHECK_EQ(cal_nhr_ref_counter_spread(i), 0);
+  }
+  CHECK_EQ(cal_nhr_ref_sticky_allowed(), 1u << CAL_NHR_CAUSE_NH_MISS);
+
+  /* a drop that only the sides around a forwarding version allow */
+  CHECK_EQ(push_at(20, 10, stage_w1(CAL_NHR_SLOT_PATH, 2, 0), 0, (unsigned)CAL_NHR_OPC_STAGE << 28), 0);
+  CHECK_EQ(push_at(21, 0, 0, 0, (unsigned)CAL_NHR_OPC_COMMIT << 28), CAL_NHR_PUSH_COMMITS);
+  CHECK_EQ(push_at(22, 10, stage_w1(CAL_NHR_SLOT_DROP, 0, 0), 0, (unsigned)CAL_NHR_OPC_STAGE << 28), 0);
+  CHECK_EQ(push_at(23, 0, 0, 0, (unsigned)CAL_NHR_OPC_COMMIT << 28), CAL_NHR_PUSH_COMMITS);
+  cal_nhr_ref_settle(30);
+  CHECK_EQ(frame_check(20, &frame, 10, 0, 200, 230, 0, no_hop, 0), 1);
+  CHECK_EQ(counter(CAL_NHR_CAUSE_NH_MISS), 2);
+  CHECK_EQ(cal_nhr_ref_boundary(1, 20), 0);
+  CHECK_EQ(cal_nhr_ref_boundary(2, 21), CAL_NHR_E_ILLEGAL);
+}
+
+/* BACKDOOR CONTENT */
+static int drop_cause(unsigned seq, const frame_t *frame, unsigned nh, unsigned window) {
+  int forwarded;
+  int dest;
+  int adj;
+  int backup;
+  int cause;
+
+  CHECK_EQ(frame_check(seq, frame, nh, 0, window, window + 30, 0, no_hop, 0), 1);
+  CHECK_EQ(cal_nhr_ref_expect(&forwarded, &dest, &adj, &backup, &cause), 1);
+  return cause;
+}
+
+static void test_planted(void) {
+  static const hop_t hop = {1, 0x077, 0x0077, 6};
+  static const hop_t backup = {1, 0x088, 0x0088, 6};
+  frame_t frame;
+  int i;
+
+  cal_nhr_ref_init(NH_ENTRIES, BUCKETS, PATHS);
+  plain_frame(&frame);
+  CHECK_EQ(cal_nhr_ref_plant_hop(1, 0, 1, 6, hop.adj, hop.dest), 0);
+  CHECK_EQ(cal_nhr_ref_plant_hop(2, 0, 0, 6, 0x1111, 0x111), 0);
+  CHECK_EQ(cal_nhr_ref_plant_hop(3, 0, 1, 5, 0x2222, 0x222), 0);
+  CHECK_EQ(cal_nhr_ref_plant_hop(3, 1, 1, 6, backup.adj, backup.dest), 0);
+  CHECK_EQ(cal_nhr_ref_plant_bucket(40, 1, PATHS + 5), 0);
+  CHECK_EQ(protection_at(1, CAL_NHR_OPC_UP, 6), 0);
+  cal_nhr_ref_settle(10);
+
+  /* slots no command can write, each in slot sel of a live entry */
+  {
+    static const unsigned slots[][4] = {
+        {20, CAL_NHR_SLOT_GROUP, 8, 13},            /* k above 12 */
+        {21, CAL_NHR_SLOT_GROUP, 4, 3},             /* misaligned base */
+        {22, CAL_NHR_SLOT_GROUP, BUCKETS, 2},       /* past the table */
+        {23, CAL_NHR_SLOT_GROUP, 40, 0},            /* bucket names a path past the table */
+        {24, CAL_NHR_SLOT_PATH, PATHS + 1, 0},      /* path past the table */
+        {25, 3, 0, 0},                              /* undefined type */
+        {26, CAL_NHR_SLOT_PATH, 2, 0},              /* primary not valid */
+        {27, CAL_NHR_SLOT_PATH, 3, 0},              /* primary down, backup up */
+    };
+    static const int causes[] = {CAL_NHR_CAUSE_BUCKET_INVALID, CAL_NHR_CAUSE_BUCKET_INVALID,
+                                 CAL_NHR_CAUSE_BUCKET_INVALID, CAL_NHR_CAUSE_PATH_INVALID,
+                                 CAL_NHR_CAUSE_PATH_INVALID,   CAL_NHR_CAUSE_NH_MISS,
+                                 CAL_NHR_CAUSE_PATH_INVALID};
+    for (i = 0; i < 8; i++) {
+      CHECK_EQ(cal_nhr_ref_plant_control(slots[i][0], 1, 0, 0, 1), 0);
+      CHECK_EQ(cal_nhr_ref_plant_slot(slots[i][0], 1, slots[i][1], slots[i][2], slots[i][3]), 0);
+    }
+    for (i = 0; i < 7; i++) {
+      CHECK_EQ(drop_cause((unsigned)i, &frame, slots[i][0], 100 + (unsigned)i), causes[i]);
+    }
+    CHECK_EQ(frame_check(7, &frame, 27, 0, 107, 137, 1, backup, 1), 1);
+  }
+
+  /* an entry that is not live misses, and a pending one follows the committed tag */
+  CHECK_EQ(cal_nhr_ref_plant_control(30, 0, 0, 0, 0), 0);
+  CHECK_EQ(cal_nhr_ref_plant_slot(30, 0, CAL_NHR_SLOT_PATH, 1, 0), 0);
+  CHECK_EQ(drop_cause(8, &frame, 30, 110), CAL_NHR_CAUSE_NH_MISS);
+  CHECK_EQ(cal_nhr_ref_plant_control(31, 1, 1, 1, 0), 0);
+  CHECK_EQ(cal_nhr_ref_plant_slot(31, 0, CAL_NHR_SLOT_PATH, 1, 0), 0);
+  CHECK_EQ(cal_nhr_ref_plant_slot(31, 1, CAL_NHR_SLOT_DROP, 0, 0), 0);
+  CHECK_EQ(frame_check(9, &frame, 31, 0, 111, 141, 1, hop, 0), 1);
+  CHECK_EQ(frame_check(10, &frame, 31, 0, 112, 142, 0, no_hop, 0), 0);
+  CHECK_EQ(push_at(120, 0, 0, 0, (unsigned)CAL_NHR_OPC_COMMIT << 28), CAL_NHR_PUSH_COMMITS);
+  CHECK_EQ(frame_check(11, &frame, 31, 0, 130, 160, 1, hop, 0), 1);
+  CHECK_EQ(frame_check(12, &frame, 31, 0, 131, 161, 0, no_hop, 0), 1);
+  CHECK_EQ(cal_nhr_ref_boundary(0, 12), 0);
+  CHECK_EQ(frame_check(13, &frame, 31, 0, 132, 162, 1, hop, 0), 0);
+  CHECK_EQ(drop_cause(14, &frame, 31, 133), CAL_NHR_CAUSE_NH_MISS);
+  CHECK_EQ(push_at(140, 0, 0, 0, (unsigned)CAL_NHR_OPC_COMMIT << 28), CAL_NHR_PUSH_COMMITS);
+  CHECK_EQ(cal_nhr_ref_boundary(1, 16), 0);
+  CHECK_EQ(frame_check(16, &frame, 31, 0, 150, 180, 1, hop, 0), 1);
+
+  /* table indices only, and no transaction through planted content */
+  CHECK_EQ(cal_nhr_ref_plant_control(NH_ENTRIES, 1, 0, 0, 0), CAL_NHR_E_ILLEGAL);
+  CHECK_EQ(cal_nhr_ref_plant_slot(NH_ENTRIES, 0, 0, 0, 0), CAL_NHR_E_ILLEGAL);
+  CHECK_EQ(cal_nhr_ref_plant_slot(5, 2, 0, 0, 0), CAL_NHR_E_ILLEGAL);
+  CHECK_EQ(cal_nhr_ref_plant_bucket(BUCKETS, 1, 0), CAL_NHR_E_ILLEGAL);
+  CHECK_EQ(cal_nhr_ref_plant_hop(PATHS, 0, 1, 0, 0, 0), CAL_NHR_E_ILLEGAL);
+  CHECK_EQ(cal_nhr_ref_err_flags(), 0);
+  CHECK_EQ(stage(31, CAL_NHR_SLOT_PATH, 1, 0), CAL_NHR_E_ARGUMENT);
+}
+
+/* FRAME LENGTHS */
+static void test_lengths(void) {
+  static const hop_t hop = {1, 0x066, 0x0066, 6};
+  frame_t frame;
+  unsigned char key[64];
+  unsigned short_hash;
+
+  cal_nhr_ref_init(NH_ENTRIES, BUCKETS, PATHS);
+  CHECK_EQ(path_at(1, 1, hop, no_hop), 0);
+  CHECK_EQ(protection_at(2, CAL_NHR_OPC_UP, 6), 0);
+  CHECK_EQ(push_at(3, 9, stage_w1(CAL_NHR_SLOT_PATH, 1, 0), 0, (unsigned)CAL_NHR_OPC_STAGE << 28), 0);
+  CHECK_EQ(push_at(4, 0, 0, 0, (unsigned)CAL_NHR_OPC_COMMIT << 28), CAL_NHR_PUSH_COMMITS);
+  cal_nhr_ref_settle(10);
+  CHECK_EQ(cal_nhr_ref_boundary(0, 0), 0);
+
+  /* a 9,224-byte frame and a longer one hash their first 96 bytes */
+  plain_frame(&frame);
+  short_hash = cal_nhr_ref_hash_buf(frame.bytes, 96, key);
+  frame.len = 9224;
+  CHECK_EQ(frame_check(0, &frame, 9, 0, 100, 130, 1, hop, 0), 1);
+  CHECK_EQ(cal_nhr_ref_hash(9224), short_hash);
+  CHECK_EQ(strlen(cal_nhr_ref_key_line(9224)), 129 + 2 * 9224);
+  frame.len = FRAME_MAX;
+  CHECK_EQ(frame_check(1, &frame, 9, 0, 101, 131, 1, hop, 0), 1);
+  CHECK_EQ(cal_nhr_ref_hash(FRAME_MAX), short_hash);
+  CHECK(strlen(cal_nhr_ref_key_line(FRAME_MAX)) >= 129 + 2 * 96);
+  CHECK_EQ(cal_nhr_ref_frame(2, -1, 9, 0, 102, 132, 1, hop.dest, hop.adj, 0), CAL_NHR_E_ARGUMENT);
+  CHECK_EQ(counter(CAL_NHR_COUNT_FORWARD), 2);
+}
+
 /* INPUT CONTRACT AND STICKY */
 static void test_sticky(void) {
   frame_t frame;
@@ -872,12 +1136,26 @@ int main(int argc, char **argv) {
   if (argc == 4 && strcmp(argv[1], "--keys") == 0) {
     return write_keys(argv[2], argv[3]);
   }
+  if (argc == 3 && strcmp(argv[1], "--directed-keys") == 0) {
+    directed_keys = fopen(argv[2], "w");
+    if (directed_keys == NULL) {
+      fprintf(stderr, "cannot open %s\n", argv[2]);
+      return 1;
+    }
+  } else if (argc != 1) {
+    fprintf(stderr, "usage: %s [--keys FRAMES OUT | --directed-keys OUT]\n", argv[0]);
+    return 1;
+  }
 
   test_hash();
   test_transactions();
   test_resolution();
   test_groups();
   test_boundary();
+  test_landed_writes();
+  test_open_drops();
+  test_lengths();
+  test_planted();
   test_sticky();
 
   printf("%d checks, %d failures\n", checks, failures);

@@ -12,7 +12,9 @@ WINDOW = 96
 KEY_BYTES = 64
 PADDED = 256
 LINKTYPE_ETHERNET = 1
-LINKTYPE_RAW = 101
+# The IPv4 link type goes straight to the IP dissector, which hands version 6 to IPv6. Raw IP (101)
+# would first look for PPP framing, and takes an IP header whose bytes 1 and 2 are ff 03 for it.
+LINKTYPE_IP = 228
 EXIT_MISMATCH = 1
 EXIT_UNUSABLE = 2
 KIND_NONE, KIND_IPV4, KIND_IPV6, KIND_MAC, KIND_ENTROPY = range(5)
@@ -116,7 +118,7 @@ def decode_all(frames, work, etype, tag_types):
     """Decodes each frame, then decodes each label stack's payload again as raw IP.
 
     tshark picks the payload by the bottom label where it is reserved (explicit null, GAL, OAM
-    alert), while the resolver picks it by the first nibble, as a raw IP capture does.
+    alert), while the resolver picks it by the first nibble, as the IP dissector does.
     """
     datas = [data for _, data, _ in frames]
     decoded = decode(datas, work, LINKTYPE_ETHERNET, etype, tag_types)
@@ -129,12 +131,85 @@ def decode_all(frames, work, etype, tag_types):
             offsets.append(None)
     chosen = [(packet, offset) for packet, offset in zip(packets, offsets) if offset is not None]
     if chosen:
-        payloads = decode([packet.data[offset:] for packet, offset in chosen], work, LINKTYPE_RAW, etype, tag_types)
+        payloads = decode([packet.data[offset:] for packet, offset in chosen], work, LINKTYPE_IP, etype, tag_types)
         for (packet, offset), fields in zip(chosen, payloads):
-            packet.fields = {key: value for key, value in packet.fields.items() if key[1] < offset}
-            for (name, pos), field in fields.items():
-                packet.fields[(name, pos + offset)] = field
+            packet.fields = splice(packet.fields, fields, offset)
+
+    short = []
+    for packet in packets:
+        try:
+            header = short_ip_header(packet, etype, tag_types)
+        except (Missing, ValueError):
+            header = None
+        if header is not None:
+            short.append((packet, header))
+    if short:
+        payloads = decode([made_whole(packet.data, *header) for packet, header in short], work, LINKTYPE_IP, etype,
+                          tag_types)
+        for (packet, (offset, _)), fields in zip(short, payloads):
+            whole = splice(packet.fields, fields, offset)
+            if ("ip.hdr_len", offset) in packet.fields:
+                whole[("ip.hdr_len", offset)] = packet.fields[("ip.hdr_len", offset)]
+            packet.whole = Frame(packet.data, whole)
     return packets
+
+
+def splice(fields, payload_fields, offset):
+    spliced = {key: value for key, value in fields.items() if key[1] < offset}
+    for (name, pos), field in payload_fields.items():
+        spliced[(name, pos + offset)] = field
+    return spliced
+
+
+def ip_header(frame, etype, tag_types):
+    """Offset and version of the IP header that the hash parses, or None."""
+    at = 12
+    kind_type = frame.number("eth.type", at)
+    for _ in range(2):
+        if kind_type not in tag_types:
+            break
+        at += 4
+        kind_type = frame.number("vlan.etype", at)
+    if kind_type == 0x0800:
+        return at + 2, 4
+    if kind_type == 0x86DD:
+        return at + 2, 6
+    if kind_type == etype:
+        offset = stack_payload(frame, etype, tag_types)
+        if offset is not None and payload_kind(frame, offset) in (4, 6):
+            return offset, payload_kind(frame, offset)
+    return None
+
+
+# tshark ends an IP header where its own length fields say it ends, and decodes nothing past that:
+# every field after an IHL below 5, every field after a total length below the header length, and
+# the ports when the total or payload length leaves no room for them. The hash reads none of these
+# length fields, so such a header is decoded again with them made whole, and the IHL that tshark
+# decoded at first still decides the ports.
+def short_ip_header(frame, etype, tag_types):
+    header = ip_header(frame, etype, tag_types)
+    if header is None:
+        return None
+    offset, version = header
+    if version == 4 and ("ip.hdr_len", offset) in frame.fields:
+        header_length = frame.number("ip.hdr_len", offset)
+        if header_length < 20:
+            return header
+        if ("ip.len", offset + 2) in frame.fields and frame.number("ip.len", offset + 2) < header_length + 4:
+            return header
+    if version == 6 and ("ipv6.plen", offset + 4) in frame.fields and frame.number("ipv6.plen", offset + 4) < 4:
+        return header
+    return None
+
+
+def made_whole(data, offset, version):
+    header = bytearray(data[offset:] + bytes(max(0, PADDED - len(data) + offset)))
+    if version == 4:
+        header[0] = (header[0] & 0xF0) | max(header[0] & 0xF, 5)
+        header[2:4] = min(len(header), 0xFFFF).to_bytes(2, "big")
+    else:
+        header[4:6] = min(len(header) - 40, 0xFFFF).to_bytes(2, "big")
+    return bytes(header)
 
 
 class Frame:
@@ -144,6 +219,7 @@ class Frame:
         self.data = data
         self.fields = fields
         self.window = min(len(data), WINDOW)
+        self.whole = None
 
     def fits(self, pos, size):
         return pos + size <= self.window
@@ -302,10 +378,17 @@ def main():
         return EXIT_UNUSABLE
 
     failed = 0
+    made_whole_count = 0
     kinds = [0] * 5
     for (model, _, where), packet in zip(frames, packets):
         try:
-            expected = expected_key(packet, args.etype, tag_types, args.hash_fields)
+            try:
+                expected = expected_key(packet, args.etype, tag_types, args.hash_fields)
+            except (Missing, ValueError, TypeError):
+                if packet.whole is None:
+                    raise
+                expected = expected_key(packet.whole, args.etype, tag_types, args.hash_fields)
+                made_whole_count += 1
         except (Missing, ValueError, TypeError) as error:
             message = "tshark did not decode %s" % error
         else:
@@ -318,7 +401,8 @@ def main():
             print("%s: %s" % (where, message))
 
     summary = "kinds none %d, IPv4 %d, IPv6 %d, MAC %d, entropy %d" % tuple(kinds)
-    print("tshark_nhr_check: %d frames, %d failed (%s)" % (len(frames), failed, summary))
+    print("tshark_nhr_check: %d frames, %d failed (%s), %d decoded again with whole IP length fields"
+          % (len(frames), failed, summary, made_whole_count))
     return EXIT_MISMATCH if failed else 0
 
 
