@@ -60,7 +60,6 @@ module cal_nhr_pipe
   } path_stage_t;
 
   localparam int unsigned KEY_ENTRY_W = $bits(key_t);
-  localparam int unsigned RESULT_W = $bits(nhr_result_t);
 
   // KEY FIFO
   key_t key_in;
@@ -71,9 +70,9 @@ module cal_nhr_pipe
   // Read only by the bound checker: the ingress limits the frames in flight below the depth.
   logic key_full;
   logic [KEY_LEVEL_W-1:0] key_level;
+  // verilator lint_on UNUSEDSIGNAL
   logic result_full;
   logic [RESULT_LEVEL_W-1:0] result_level;
-  // verilator lint_on UNUSEDSIGNAL
 
   assign key_in.seq   = req.seq;
   assign key_in.epoch = req.epoch;
@@ -396,25 +395,71 @@ module cal_nhr_pipe
   end
 
   // RESULT FIFO
-  logic result_empty;
+  // The head entry is held in a register, so the merge and the output walk start from flops. The
+  // entry after the head is read ahead, and a pop only selects the register's next value.
+  localparam int unsigned RESULT_PTR_W = $clog2(NHR_RESULT_FIFO_DEPTH);
+  localparam logic [RESULT_PTR_W-1:0] RESULT_LAST = RESULT_PTR_W'(NHR_RESULT_FIFO_DEPTH - 1);
 
-  cal_fifo #(
-      .DEPTH(NHR_RESULT_FIFO_DEPTH),
-      .WIDTH(RESULT_W)
-  ) u_result_fifo (
-      .clk      (clk),
-      .rst      (rst),
-      .push     (done_valid),
-      .push_data(done),
-      .full     (result_full),
-      .pop      (res_pop),
-      .pop_data (res),
-      .empty    (result_empty),
-      .level    (result_level),
-      .wr_ptr   (),
-      .rd_ptr   ()
-  );
+  nhr_result_t result_store[NHR_RESULT_FIFO_DEPTH];  // the head entry as well
+
+  logic [RESULT_PTR_W-1:0] result_wr_ptr;
+  logic [RESULT_PTR_W-1:0] result_next_ptr;  // entry after the head
+  logic result_empty;
+  logic result_push;
+  logic result_pop;
+  nhr_result_t result_next;
+  nhr_result_t result_head_q;
+
+  assign result_push = done_valid && !result_full;
+  assign result_pop  = res_pop && !result_empty;
+  assign result_full = (result_level == RESULT_LEVEL_W'(NHR_RESULT_FIFO_DEPTH));
+  assign result_next = result_store[result_next_ptr];
+
+  // The pop arrives late from the output walk, so both next levels are ready before it and the pop
+  // only selects one.
+  logic [RESULT_LEVEL_W-1:0] result_level_popped;
+  logic [RESULT_LEVEL_W-1:0] result_level_held;
+  logic result_last;  // the head is the only entry
+
+  assign result_level_popped = result_push ? result_level : result_level - 1'b1;
+  assign result_level_held   = result_push ? result_level + 1'b1 : result_level;
+  assign result_last         = result_level == RESULT_LEVEL_W'(1);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      result_wr_ptr   <= '0;
+      result_next_ptr <= RESULT_PTR_W'(1);
+      result_level    <= '0;
+      result_empty    <= 1'b1;
+    end else begin
+      if (result_push) begin
+        result_wr_ptr <= (result_wr_ptr == RESULT_LAST) ? '0 : result_wr_ptr + 1'b1;
+      end
+      if (result_pop) begin
+        result_next_ptr <= (result_next_ptr == RESULT_LAST) ? '0 : result_next_ptr + 1'b1;
+      end
+      result_level <= result_pop ? result_level_popped : result_level_held;
+      result_empty <= result_pop ? result_last && !result_push : result_empty && !result_push;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (result_push) begin
+      result_store[result_wr_ptr] <= done;
+    end
+  end
+
+  // A push goes straight to the head register when it finds the FIFO empty or its last entry
+  // popped.
+  always_ff @(posedge clk) begin
+    if (result_pop) begin
+      result_head_q <= result_last ? done : result_next;
+    end else if (result_empty) begin
+      result_head_q <= done;
+    end
+  end
 
   assign res_valid = !result_empty;
+  assign res       = result_head_q;
 
 endmodule
