@@ -140,3 +140,31 @@ at once, and a commit that does not wait for earlier plain writes. Each variant 
 reading content its number does not entitle it to. The first two are the in-place repair followed by
 reuse behind an empty commit (``inplace_light``, ``inplace_traffic``), and the third is a group change
 committed right after its bucket writes (``group_change``).
+
+Two-port storage
+----------------
+
+Moving the two-port memories from register-file macros to two banks of single-port SRAM macros
+changed the architecture, so the plan of that change was reviewed in the same way by a reviewer who
+had no part in it.
+
+=====  ======================================================  ========  ======================================================  ============================
+id     failing case                                            severity  fix                                                     covered by
+=====  ======================================================  ========  ======================================================  ============================
+SR-1   A single-port bank reloads its output on every          serious   The wrappers give read data in the cycle after the      edit_stall, random_ready,
+       access, so a user that keeps a FIFO head in the RAM               read only, and the SRAM model leaves it unknown after   exc_punt_stall, mix_random_1,
+       output loses it when a write or an idle cycle follows             a write or an idle cycle, so a user that relies on a    basic, random_1, rf_*
+       a read while the consumer stalls.                                 held output fails in simulation. Every user takes the
+                                                                         word in that cycle, and the tests pass with the model.
+SR-2   A FIFO reads the held address's neighbour next, so the  minor     None. The bypass keeps the wrapper correct for any      rf_conflict, rf_conflict_deep,
+       bypass never fires in the data buffer, the result                 user, and the wrapper's unit testbench reads the        rf_conflict_wide
+       FIFOs or the resolver's data FIFO.                                address written in the cycle before.
+SR-3   The holding register's flag has no reset, so a stale    minor     None. The flag reloads in every cycle from the write    rf_random, reset_traffic
+       write from power-up can land in the first cycle.                  request, which its user holds low in reset, so it is
+                                                                         clear from the second cycle of any reset. A write
+                                                                         meeting the held bank waits in turn, and no entry is
+                                                                         live before its first write.
+SR-4   Each parity bank is 128 words deep (32 in the           minor     Not changed here. The layout routes clean with these    make synth, make pnr
+       resolver) on 256-word macros, so half of every macro              macros, and a smaller macro needs another layout run.
+       is unused.                                                        Listed in the known issues.
+=====  ======================================================  ========  ======================================================  ============================

@@ -16,10 +16,13 @@ module fakeram7_256x34 (
     end
   end
 
-  // Output holds between reads
+  // Read data is good for the cycle after a read only. A write or an idle cycle leaves it
+  // unknown, as the macro gives no hold, so a user that relies on it fails in simulation.
   always_ff @(posedge clk) begin
     if (ce_in && !we_in) begin
       rd_out <= mem[addr_in];
+    end else begin
+      rd_out <= 'x;
     end
   end
 

@@ -11,7 +11,7 @@ module cal_rf_2p #(
     input  logic [WIDTH-1:0] wmask,
     input  logic             re,
     input  logic [   AW-1:0] raddr,
-    output logic [WIDTH-1:0] rdata
+    output logic [WIDTH-1:0] rdata  // good in the cycle after the read only
 );
 
   localparam int unsigned FLOP_MAX_BITS = 4096;
