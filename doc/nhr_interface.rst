@@ -392,9 +392,12 @@ When an event and a DOWN or UP command meet on one group in one cycle, the event
 down and its flag is set, and the UP is refused with ``ERR_UP_REFUSED``.
 
 Software reads the down bits and the flags in windows of 32 groups, and clears a flag by writing one to
-it. An UP waiting in the command FIFO is refused if an event arrives before it executes, so a link that
-fails again while software brings it up stays down. Software clears the flags of a group when it
-starts the group's hold-down.
+it. A clear takes effect at the second clock edge after the edge that takes the last of the write's
+address and data, which is also the first edge at which the write response can be taken. An event at
+that edge or later keeps its flag, and an event before it is cleared with the flag. An UP waiting in
+the command FIFO is refused if an event arrives before it executes, so a link that fails again while
+software brings it up stays down. Software clears the flags of a group when it starts the group's
+hold-down.
 
 An event on the port in cycle t is used by every frame whose select stage is in cycle t + 2 or later.
 A frame whose window completes in the beat taken in cycle w reaches its select stage in cycle w + 18
@@ -503,7 +506,7 @@ a commit and the two frames of one beat                      frames whose window
 three frame ends in one beat                                 every one is counted, and STICKY takes the first cause
 a retire write and a lookup of the entry                     either order gives the same slot content
 a counter read and its increment in one cycle                the read returns the value before the increment
-a flag clear and an event on the group, same cycle           the flag stays set
+a flag clear and an event on the group at the clear's edge   the flag stays set
 ===========================================================  =========================================================
 
 Latency
