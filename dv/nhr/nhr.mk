@@ -16,8 +16,9 @@ NHR_TEST_OUT := $(TEST_OUT)/nhr
 NHR_TESTS := $(call suite_names,$(NHR_TB_LIST))
 NHR_RESULTS := $(NHR_TESTS:%=$(NHR_TEST_OUT)/%.result)
 
-# tshark decodes the hash fields of every test that writes its key lines
-NHR_OUTPUT_CHECK = $(PYTHON) dv/nhr/scripts/tshark_nhr_check.py {out}keys.txt
+# tshark decodes the hash fields of every test that writes its key lines. A test that changes the
+# parse registers writes each setting's lines apart, with the check's options beside them.
+NHR_OUTPUT_CHECK = sh -c "for keys in {out}keys*.txt; do $(PYTHON) dv/nhr/scripts/tshark_nhr_check.py $$keys $$(cat $${keys%.txt}.options 2>/dev/null) || exit 1; done"
 
 # Scapy frame files named by +frames= in the test list
 NHR_FRAME_OUT := $(BUILD)/nhr_frames
@@ -134,3 +135,40 @@ nhr-hash-balance: $(NHR_BALANCE_RUNS:%=$(NHR_MEASURE_OUT)/%.result)
 	$(call nhr_collect,NHR_HASH_BALANCE,$(NHR_BALANCE_RUNS),nhr-hash-balance.txt)
 
 nhr-measure: nhr-throughput nhr-latency nhr-update-rate nhr-commit-latency nhr-event-latency nhr-hash-balance
+
+# VERILATOR BUILD
+# The same testbench and tests in Verilator, which the line and branch coverage run uses. The
+# coverage run takes NHR_COVERAGE_SUITE and compiles the model's C files apart. Variables start at
+# zero, as in the coverage run.
+
+NHR_VERILATOR_OUT := $(BUILD)/nhr_verilator
+NHR_VERILATOR_BINARY := $(NHR_VERILATOR_OUT)/obj/V$(NHR_TB_TOP)
+NHR_VERILATOR_JOBS ?= 3
+NHR_COVERAGE_SUITE = --suite nhr $(NHR_TB_TOP) $(NHR_TB_LIST) '$(NHR_TB_SOURCES)'
+
+$(NHR_VERILATOR_BINARY): $(NHR_TB_FILES) $(NHR_REF) $(wildcard dv/nhr/tb/*.sv dv/nhr/tb/*.svh)
+	@mkdir -p $(NHR_VERILATOR_OUT)
+	@$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --top-module $(NHR_TB_TOP) \
+	  -Mdir $(NHR_VERILATOR_OUT)/obj -o V$(NHR_TB_TOP) -j $(NHR_VERILATOR_JOBS) \
+	  -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1 \
+	  $(addprefix -f ,$(NHR_TB_FILES)) $(abspath $(NHR_REF)) >$(NHR_VERILATOR_OUT)/build.log 2>&1 \
+	  || { tail -n 40 $(NHR_VERILATOR_OUT)/build.log; echo "tb-nhr-verilator: the testbench did not build"; exit 1; }
+
+# Tests that set sizes with -G need a build of their own, which only the coverage run makes
+NHR_VERILATOR_TESTS := $(shell awk '!/^[[:space:]]*(\#|$$)/ && !/ -G/ { print $$1 }' $(NHR_TB_LIST))
+
+.PHONY: tb-nhr-verilator test-nhr-verilator test-nhr-verilator-one
+tb-nhr-verilator: $(NHR_VERILATOR_BINARY)
+
+test-nhr-verilator: $(NHR_VERILATOR_TESTS:%=$(NHR_TEST_OUT)/verilator/%.result)
+	@$(RUN_TEST) summary --known $(NHR_KNOWN_FAILURES) $^
+
+$(NHR_TEST_OUT)/verilator/%.result: FORCE $(NHR_VERILATOR_BINARY) | $(NHR_FRAME_FILES)
+	@$(RUN_TEST) run --list $(NHR_TB_LIST) --name $* --out $(NHR_TEST_OUT)/verilator --build $(BUILD) \
+	  --timeout $(TEST_TIMEOUT) --refused $(SIM_REFUSED) --require $(NHR_VERILATOR_BINARY) \
+	  --command '$(NHR_VERILATOR_BINARY) +verilator+seed+{seed} +verilator+rand+reset+0' \
+	  --check '$(NHR_OUTPUT_CHECK)'
+
+# One resolver test by name in Verilator
+test-nhr-verilator-one: $(NHR_TEST_OUT)/verilator/$(TEST).result
+	@$(RUN_TEST) summary --known $(NHR_KNOWN_FAILURES) $^

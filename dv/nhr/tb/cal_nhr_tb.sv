@@ -95,6 +95,56 @@ module cal_nhr_tb
 
   assign ctl.irq = irq;
 
+  // TABLE BACKDOOR
+  // Writes land between the RAMs' own accesses at an edge, so a test plants only entries that no
+  // command or sweep writes and no frame reads at that time.
+  cal_nhr_tb_backdoor_if backdoor (.clk(clk));
+
+`ifndef CAL_TB_NETLIST
+`define CAL_NHR_TB_PLANT(NAME, PIPE, TABLE, WORDS, RAM) \
+  for (genvar row = 0; row < ((WORDS) + 2047) / 2048; row++) begin : NAME \
+    always @(posedge clk) \
+      for (int i = 0; i < backdoor.count; i++) \
+        if (!backdoor.done[i] && backdoor.pipe[i] == (PIPE) && backdoor.table_id[i] == (TABLE) \
+            && backdoor.index[i] / 2048 == row) begin \
+          RAM.g_macros.g_row[row].g_col[0].u_macro.mem[backdoor.index[i] % 2048] = \
+              (RAM.g_macros.g_row[row].g_col[0].u_macro.mem[backdoor.index[i] % 2048] & ~backdoor.mask[i]) \
+              | (backdoor.value[i] & backdoor.mask[i]); \
+          backdoor.done[i] = 1'b1; \
+        end \
+  end
+
+  `CAL_NHR_TB_PLANT(g_plant_control0, 0, TABLE_CONTROL, NH_ENTRIES / 8, u_dut.u_lookup.u_pipe0.u_replica.u_ctrl)
+  `CAL_NHR_TB_PLANT(g_plant_slot00, 0, TABLE_SLOT0, NH_ENTRIES, u_dut.u_lookup.u_pipe0.u_replica.g_slot[0].u_slot)
+  `CAL_NHR_TB_PLANT(g_plant_slot01, 0, TABLE_SLOT1, NH_ENTRIES, u_dut.u_lookup.u_pipe0.u_replica.g_slot[1].u_slot)
+  `CAL_NHR_TB_PLANT(g_plant_bucket0, 0, TABLE_BUCKET, BUCKETS, u_dut.u_lookup.u_pipe0.u_replica.u_buckets)
+  `CAL_NHR_TB_PLANT(g_plant_primary0, 0, TABLE_PRIMARY, PATHS, u_dut.u_lookup.u_pipe0.u_replica.u_primary)
+  `CAL_NHR_TB_PLANT(g_plant_backup0, 0, TABLE_BACKUP, PATHS, u_dut.u_lookup.u_pipe0.u_replica.u_backup)
+  `CAL_NHR_TB_PLANT(g_plant_control1, 1, TABLE_CONTROL, NH_ENTRIES / 8, u_dut.u_lookup.u_pipe1.u_replica.u_ctrl)
+  `CAL_NHR_TB_PLANT(g_plant_slot10, 1, TABLE_SLOT0, NH_ENTRIES, u_dut.u_lookup.u_pipe1.u_replica.g_slot[0].u_slot)
+  `CAL_NHR_TB_PLANT(g_plant_slot11, 1, TABLE_SLOT1, NH_ENTRIES, u_dut.u_lookup.u_pipe1.u_replica.g_slot[1].u_slot)
+  `CAL_NHR_TB_PLANT(g_plant_bucket1, 1, TABLE_BUCKET, BUCKETS, u_dut.u_lookup.u_pipe1.u_replica.u_buckets)
+  `CAL_NHR_TB_PLANT(g_plant_primary1, 1, TABLE_PRIMARY, PATHS, u_dut.u_lookup.u_pipe1.u_replica.u_primary)
+  `CAL_NHR_TB_PLANT(g_plant_backup1, 1, TABLE_BACKUP, PATHS, u_dut.u_lookup.u_pipe1.u_replica.u_backup)
+  `CAL_NHR_TB_PLANT(g_plant_shadow, 0, TABLE_SHADOW, NH_ENTRIES / 8, u_dut.u_update.u_rmw.u_shadow)
+`undef CAL_NHR_TB_PLANT
+
+  // Checkers bound into the design follow the tables through the commands, which planted content
+  // bypasses, so they are switched off once a test plants.
+  always @(posedge backdoor.planted) $assertoff(0, u_dut);
+
+  initial begin
+    backdoor.available = 1'b1;
+    backdoor.words[TABLE_CONTROL] = NH_ENTRIES / 8;
+    backdoor.words[TABLE_SLOT0] = NH_ENTRIES;
+    backdoor.words[TABLE_SLOT1] = NH_ENTRIES;
+    backdoor.words[TABLE_BUCKET] = BUCKETS;
+    backdoor.words[TABLE_PRIMARY] = PATHS;
+    backdoor.words[TABLE_BACKUP] = PATHS;
+    backdoor.words[TABLE_SHADOW] = NH_ENTRIES / 8;
+  end
+`endif
+
   // TEST
   initial begin
     cal_nhr_tb_env env;
@@ -103,6 +153,7 @@ module cal_nhr_tb
     if (!$value$plusargs("test=%s", name)) name = "basic";
     env = new(ctl, in_bus, out_bus, prot_bus, axi_bus, NH_ENTRIES, BUCKETS, PATHS);
     env.test_name = name;
+    env.backdoor = backdoor;
     test = cal_nhr_tb_create_test(name, env);
     if (test == null) $fatal(1, "TEST FAILED: no test named %s", name);
     $display("%s: NH_ENTRIES %0d, BUCKETS %0d, PATHS %0d", name, NH_ENTRIES, BUCKETS, PATHS);

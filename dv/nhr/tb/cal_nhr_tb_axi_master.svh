@@ -19,6 +19,24 @@ class cal_nhr_tb_axi_master;
   longint write_cycle;        // edge of the last write's address and data handshake
   longint read_cycle;         // edge of the last read's data
 
+  // Handshakes as the clocked loop sees them, in its own edge count
+  bit address_taken;
+  bit data_taken;
+  bit [11:0] taken_addr;
+  bit [31:0] taken_data;
+  bit [3:0] taken_strb;
+  longint write_taken_cycle;  // edge that took both halves of the last write
+  longint read_taken_cycle;   // edge that took the last read address
+
+  // PROT_FLAGS clears waiting for the edge at which they take effect
+  localparam int CLEAR_EDGES = 2;
+  typedef struct {
+    int unsigned window;
+    bit [31:0] mask;
+    longint cycle;
+  } clear_t;
+  clear_t clears_due[$];
+
   function new();
     lock = new(1);
   endfunction
@@ -32,6 +50,41 @@ class cal_nhr_tb_axi_master;
     vif.master_cb.awprot <= 3'b000;
     vif.master_cb.arprot <= 3'b000;
   endtask
+
+  // A PROT_FLAGS clear reaches the model at the edge it takes effect, CLEAR_EDGES after the edge that
+  // took the write, ahead of the events of that edge
+  function void observe(longint cycle);
+    if (vif.master_cb.rst) begin
+      address_taken = 0;
+      data_taken = 0;
+      clears_due.delete();
+      return;
+    end
+    while (clears_due.size() != 0 && clears_due[0].cycle <= cycle) begin
+      cal_nhr_ref_flag_clear(clears_due[0].window, clears_due[0].mask, 32'(clears_due[0].cycle));
+      void'(clears_due.pop_front());
+    end
+    if (vif.master_cb.arvalid && vif.master_cb.arready) read_taken_cycle = cycle;
+    if (vif.master_cb.awvalid && vif.master_cb.awready) begin
+      address_taken = 1;
+      taken_addr = vif.awaddr;
+    end
+    if (vif.master_cb.wvalid && vif.master_cb.wready) begin
+      data_taken = 1;
+      taken_data = vif.wdata;
+      taken_strb = vif.wstrb;
+    end
+    if (!(address_taken && data_taken)) return;
+    address_taken = 0;
+    data_taken = 0;
+    write_taken_cycle = cycle;
+    if (taken_addr[11:2] >= REG_PROT_FLAGS[11:2] && taken_addr[11:2] < REG_PROT_FLAGS[11:2] + PROT_WINDOWS) begin
+      bit [31:0] mask;
+      for (int b = 0; b < 4; b++) mask[8*b+:8] = taken_strb[b] ? taken_data[8*b+:8] : 8'h00;
+      clears_due.push_back('{window: 32'(taken_addr[11:2] - REG_PROT_FLAGS[11:2]), mask: mask,
+                             cycle: cycle + CLEAR_EDGES});
+    end
+  endfunction
 
   task hang(string what);
     scoreboard.fail($sformatf("AXI %s got no answer in %0d cycles", what, timeout));

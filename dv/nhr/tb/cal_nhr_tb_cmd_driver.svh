@@ -263,9 +263,9 @@ class cal_nhr_tb_cmd_driver;
 
   // PROTECTION VIEWS
 
+  // The register master tells the model at the edge that takes the write
   task clear_flags(int window, int unsigned mask);
     axi.write_ok(12'(REG_PROT_FLAGS + 4 * window), mask);
-    cal_nhr_ref_flag_clear(window, mask, 32'(axi.write_cycle));
   endtask
 
   task check_protection();

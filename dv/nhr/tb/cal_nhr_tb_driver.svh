@@ -45,6 +45,7 @@ class cal_nhr_tb_driver;
   longint straddles;
   longint segment_starts[SEGMENTS];
   longint last_taken;
+  longint first_taken;        // edge of the first beat taken since the last reset
 
   function bit busy();
     return current != null || pending.size() > 0 || orphan_left > 0 || beat_waiting;
@@ -75,6 +76,7 @@ class cal_nhr_tb_driver;
     current = null;
     open_frame = null;
     refused_since_reset = 0;
+    first_taken = 0;
     paused = 0;
     pause_left = 0;
     beat_waiting = 0;
@@ -168,7 +170,8 @@ class cal_nhr_tb_driver;
           beat_starter[s] = current;
           current.started = 1;
           current.sent_segment = s;
-          credit -= real'(current.data.size() + WIRE_OVERHEAD);
+          // Frames at full rate owe nothing, so a paced phase after them starts without a debt
+          if (rate_gbps > 0.0) credit -= real'(current.data.size() + WIRE_OVERHEAD);
           if (current.data.size() <= SEGMENT_BYTES) single_segment_frames++;
           if (s == SEGMENTS - 1 && current.data.size() > SEGMENT_BYTES) straddles++;
           emit(s, valid, eop, empty, error, data);
@@ -202,6 +205,7 @@ class cal_nhr_tb_driver;
     int ends = 0;
     beats++;
     last_taken = cycle;
+    if (first_taken == 0) first_taken = cycle;
     for (int s = 0; s < SEGMENTS; s++) begin
       int unsigned event_ = (events >> (8 * s)) & 8'hFF;
       if (beat_start[s] && beat_valid[s]) starts++;

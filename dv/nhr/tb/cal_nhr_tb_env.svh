@@ -18,6 +18,7 @@ class cal_nhr_tb_env;
   virtual cal_tb_ctl_if ctl;
   virtual cal_nhr_tb_in_if in_vif;
   virtual cal_nhr_tb_out_if out_vif;
+  virtual cal_nhr_tb_backdoor_if backdoor;
   cal_nhr_tb_clock clock;
   cal_nhr_tb_frame_gen generator;
   cal_nhr_tb_driver driver;
@@ -46,6 +47,8 @@ class cal_nhr_tb_env;
   bit reset_tail;
   bit in_reset;
   longint reset_release;      // first edge with rst low
+  bit beat_at_release;        // the first beat after reset is on the bus as rst falls
+  bit release_beat;           // such a beat was put on the bus
   event reset_done;
 
   // Watchdog
@@ -170,6 +173,7 @@ class cal_nhr_tb_env;
       monitor.sample(cycle);
       ready.step();
       watch_ready();
+      axi.observe(cycle);
 
       // rst rises at the edge after the one that starts a reset and stays high for reset_left edges
       if (reset_starting) begin
@@ -184,7 +188,6 @@ class cal_nhr_tb_env;
       end
       if (reset_left > 0) begin
         prot.step(cycle, 0, 0);
-        driver.idle();
         reset_left--;
         if (reset_left == 0) begin
           ctl.cb.rst <= 1'b0;
@@ -192,22 +195,35 @@ class cal_nhr_tb_env;
           in_reset = 0;
           reset_release = cycle + 1;
           ->reset_done;
+          if (beat_at_release) begin
+            refill();
+            driver.step(cycle);
+            release_beat = driver.beat_waiting;
+          end else begin
+            driver.idle();
+          end
+        end else begin
+          driver.idle();
         end
         continue;
       end
       prot.step(cycle, cycle > reset_release, 1);
 
-      while (frames_to_send > 0 && driver.pending.size() < queue_depth) begin
-        cal_nhr_tb_frame frame = next_frame();
-        if (frame == null) break;
-        driver.pending.push_back(frame);
-        frames_to_send--;
-      end
+      refill();
       driver.step(cycle);
       scoreboard.step(cycle);
       watchdog();
     end
   endtask
+
+  function void refill();
+    while (frames_to_send > 0 && driver.pending.size() < queue_depth) begin
+      cal_nhr_tb_frame frame = next_frame();
+      if (frame == null) break;
+      driver.pending.push_back(frame);
+      frames_to_send--;
+    end
+  endfunction
 
   function void watch_ready();
     if (in_reset || cycle <= reset_release + 1) begin

@@ -66,6 +66,15 @@ package cal_nhr_tb_pkg;
   localparam int SLOT_GROUP = 2;
   localparam int SLOT_UNDEFINED = 3;
 
+  // TABLES OF THE BACKDOOR
+  localparam int TABLE_CONTROL = 0;
+  localparam int TABLE_SLOT0 = 1;
+  localparam int TABLE_SLOT1 = 2;
+  localparam int TABLE_BUCKET = 3;
+  localparam int TABLE_PRIMARY = 4;
+  localparam int TABLE_BACKUP = 5;
+  localparam int TABLE_SHADOW = 6;
+
   // ERR_FLAGS
   localparam int unsigned ERR_PUSH_FULL = 32'h01;
   localparam int unsigned ERR_STAGE_RANGE = 32'h02;
@@ -92,6 +101,7 @@ package cal_nhr_tb_pkg;
   `include "cal_nhr_tb_tests_prot.svh"
   `include "cal_nhr_tb_tests_bus.svh"
   `include "cal_nhr_tb_tests_measure.svh"
+  `include "cal_nhr_tb_tests_regs.svh"
   `include "cal_nhr_tb_tests_random.svh"
 
 endpackage

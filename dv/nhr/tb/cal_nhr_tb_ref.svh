@@ -39,6 +39,12 @@ import "DPI-C" function int unsigned cal_nhr_ref_counter_spread(int index);
 import "DPI-C" function int unsigned cal_nhr_ref_sticky();
 import "DPI-C" function int unsigned cal_nhr_ref_sticky_allowed();
 import "DPI-C" function void cal_nhr_ref_sticky_clear();
+import "DPI-C" function int cal_nhr_ref_plant_control(int unsigned nh, int live, int tag, int pend, int sel);
+import "DPI-C" function int cal_nhr_ref_plant_slot(int unsigned nh, int slot, int unsigned kind,
+                                                   int unsigned index, int unsigned k);
+import "DPI-C" function int cal_nhr_ref_plant_bucket(int unsigned bucket, int valid, int unsigned path);
+import "DPI-C" function int cal_nhr_ref_plant_hop(int unsigned path, int backup, int valid, int unsigned group,
+                                                  int unsigned adj, int unsigned dest);
 
 // Causes and counters
 localparam int CAUSE_NONE = 0;

@@ -47,6 +47,12 @@ class cal_nhr_tb_test;
     env.check_all();
   endtask
 
+  // Counters and STICKY are exact where the model leaves no count and no cause open
+  function bit exact();
+    for (int i = 0; i < COUNTERS; i++) if (cal_nhr_ref_counter_spread(i) != 0) return 0;
+    return $countones(cal_nhr_ref_sticky_allowed()) == 1;
+  endfunction
+
   function void require(bit condition, string what);
     if (!condition) env.scoreboard.fail($sformatf("%s: %s", env.test_name, what));
   endfunction

@@ -170,5 +170,10 @@ function automatic cal_nhr_tb_test cal_nhr_tb_create_test(string name, cal_nhr_t
   `CAL_NHR_TB_TEST("update_rate", cal_nhr_tb_update_rate_test)
   `CAL_NHR_TB_TEST("commit_latency", cal_nhr_tb_commit_latency_test)
   `CAL_NHR_TB_TEST("hash_balance", cal_nhr_tb_hash_balance_test)
+  `CAL_NHR_TB_TEST("irq", cal_nhr_tb_irq_test)
+  `CAL_NHR_TB_TEST("flag_clear_event", cal_nhr_tb_flag_clear_event_test)
+  `CAL_NHR_TB_TEST("config_hash", cal_nhr_tb_config_hash_test)
+  `CAL_NHR_TB_TEST("mac_error", cal_nhr_tb_mac_error_test)
+  `CAL_NHR_TB_TEST("first_cycle", cal_nhr_tb_first_cycle_test)
   return null;
 endfunction

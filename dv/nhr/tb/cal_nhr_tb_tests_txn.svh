@@ -360,20 +360,134 @@ class cal_nhr_tb_inplace_test extends cal_nhr_tb_test;
 endclass
 
 // OUT-OF-RANGE VALUES IN THE TABLES
-// Entries that no command can write are planted in both replicas through the tables' backdoor, and
-// the pipe must drop the frames that read them with the cause the specification names.
+// Entries that no command can write are planted in both replicas through the RAMs after the sweep,
+// and told to the model. Each planted next hop gets frames of its own, and the counters and STICKY
+// are read exactly after each. No command stages a planted entry, so the update engine's shadow
+// stays consistent with the replicas.
 class cal_nhr_tb_planted_test extends cal_nhr_tb_test;
+  int missed_plants;
+
   function new(cal_nhr_tb_env env);
     super.new(env);
   endfunction
 
+  function void plant(int pipe, int table_, int unsigned index, logic [38:0] value, logic [38:0] mask);
+    if (!env.backdoor.add(pipe, table_, index, value, mask))
+      require(0, $sformatf("backdoor refuses table %0d index %0d", table_, index));
+  endfunction
+
+  // Control nibble {live, tag, pend, sel} of one entry, in both replicas and the shadow
+  function void plant_control(int nh, bit live, bit tag, bit pend, bit sel);
+    logic [38:0] nibble = 39'({live, tag, pend, sel}) << (4 * (nh % 8));
+    logic [38:0] mask = 39'hF << (4 * (nh % 8));
+    for (int pipe = 0; pipe < 2; pipe++) plant(pipe, TABLE_CONTROL, nh / 8, nibble, mask);
+    plant(0, TABLE_SHADOW, nh / 8, nibble, mask);
+    require(cal_nhr_ref_plant_control(nh, live, tag, pend, sel) == 0, $sformatf("model refuses control of %0d", nh));
+  endfunction
+
+  function void plant_slot(int nh, int slot, int kind, int index, int k);
+    logic [38:0] word = 39'({2'(kind), 16'(index), 4'(k)});
+    for (int pipe = 0; pipe < 2; pipe++) plant(pipe, slot == 0 ? TABLE_SLOT0 : TABLE_SLOT1, nh, word, 39'h3F_FFFF);
+    require(cal_nhr_ref_plant_slot(nh, slot, kind, index, k) == 0, $sformatf("model refuses slot %0d of %0d", slot, nh));
+  endfunction
+
+  function void plant_bucket(int bucket, bit valid, int path);
+    logic [38:0] word = 39'({valid, 16'(path)});
+    for (int pipe = 0; pipe < 2; pipe++) plant(pipe, TABLE_BUCKET, bucket, word, 39'h1_FFFF);
+    require(cal_nhr_ref_plant_bucket(bucket, valid, path) == 0, $sformatf("model refuses bucket %0d", bucket));
+  endfunction
+
+  // An entry whose live slot 0 holds the given content
+  function void plant_entry(int nh, int kind, int index, int k);
+    plant_control(nh, 1, 0, 0, 0);
+    plant_slot(nh, 0, kind, index, k);
+  endfunction
+
+  task apply();
+    int missed;
+    env.backdoor.apply(missed);
+    missed_plants += missed;
+  endtask
+
   virtual task body();
+    int first = 3000;
+    int base = 200;
+    int entries[$];
+    int causes[$];
+    int aligned_past = 2 * env.buckets < 'h10000 ? 2 * env.buckets : env.buckets;
     env.sweep();
-`ifdef CAL_NHR_TB_BACKDOOR
-    `CAL_NHR_TB_BACKDOOR
-`else
-    require(0, "no backdoor into the resolver's tables is compiled in, so nothing can be planted");
-`endif
+    require(env.backdoor != null && env.backdoor.available, "no backdoor into the resolver's tables is compiled in");
+    if (env.backdoor == null || !env.backdoor.available) return;
+
+    // Legal content around the planted entries
+    for (int p = 0; p < 4; p++) env.write_path(env.random_path(p, 1, 0));
+    env.bring_up('{0});
+    env.commands.wait_settled();
+
+    // GROUP slots out of range
+    plant_entry(first + 0, SLOT_GROUP, 0, 13);
+    plant_entry(first + 1, SLOT_GROUP, 2, 2);
+    plant_entry(first + 2, SLOT_GROUP, env.buckets / 2, 12);
+    plant_entry(first + 3, SLOT_GROUP, env.buckets, 0);
+    plant_entry(first + 4, SLOT_GROUP, aligned_past, 12);
+    plant_entry(first + 5, SLOT_GROUP, 'hFFF0, 4);
+    plant_entry(first + 6, SLOT_GROUP, 0, 15);
+    entries = '{first + 0, first + 1, first + 2, first + 3, first + 4, first + 5, first + 6};
+    causes = '{CAUSE_BUCKET_INVALID, CAUSE_BUCKET_INVALID, CAUSE_BUCKET_INVALID, CAUSE_BUCKET_INVALID,
+               CAUSE_BUCKET_INVALID, CAUSE_BUCKET_INVALID, CAUSE_BUCKET_INVALID};
+
+    // Paths out of range, through a bucket and through a PATH slot
+    plant_bucket(base, 1, env.paths);
+    plant_entry(first + 7, SLOT_GROUP, base, 0);
+    plant_bucket(base + 4, 1, 'hFFFF);
+    plant_bucket(base + 5, 1, env.paths + 7);
+    plant_bucket(base + 6, 1, 2 * env.paths - 1);
+    plant_bucket(base + 7, 1, 'h8000);
+    plant_entry(first + 8, SLOT_GROUP, base + 4, 2);
+    plant_entry(first + 9, SLOT_PATH, env.paths, 0);
+    plant_entry(first + 10, SLOT_PATH, 'hFFFF, 0);
+    entries = {entries, first + 7, first + 8, first + 9, first + 10};
+    causes = {causes, CAUSE_PATH_INVALID, CAUSE_PATH_INVALID, CAUSE_PATH_INVALID, CAUSE_PATH_INVALID};
+
+    // Undefined slot type, in slot 0 and in the selected slot 1
+    plant_entry(first + 11, SLOT_UNDEFINED, 1, 0);
+    plant_control(first + 12, 1, 0, 0, 1);
+    plant_slot(first + 12, 0, SLOT_PATH, 1, 0);
+    plant_slot(first + 12, 1, SLOT_UNDEFINED, 'hFFFF, 15);
+    entries = {entries, first + 11, first + 12};
+    causes = {causes, CAUSE_NH_MISS, CAUSE_NH_MISS};
+
+    // Planted legal entries, which must forward, so a plant that did not land shows
+    plant_entry(first + 13, SLOT_PATH, 3, 0);
+    plant_bucket(base + 8, 1, 2);
+    plant_entry(first + 14, SLOT_GROUP, base + 8, 0);
+    entries = {entries, first + 13, first + 14};
+    causes = {causes, CAUSE_NONE, CAUSE_NONE};
+
+    apply();
+    require(missed_plants == 0, $sformatf("%0d planted words reached no RAM", missed_plants));
+    env.clear_sticky();
     quiet_point();
+
+    foreach (entries[i]) begin
+      longint forwarded = env.scoreboard.forwarded;
+      longint dropped = env.scoreboard.drop_causes[causes[i]];
+      bit [31:0] sticky;
+      for (int f = 0; f < 12; f++) env.send_frame(frame_to(entries[i]));
+      quiet_point();
+      require(exact(), $sformatf("next hop %0d: the model leaves a count open", entries[i]));
+      if (causes[i] == CAUSE_NONE) begin
+        require(env.scoreboard.forwarded - forwarded == 12,
+                $sformatf("next hop %0d: %0d of 12 frames forwarded", entries[i], env.scoreboard.forwarded - forwarded));
+      end else begin
+        require(env.scoreboard.drop_causes[causes[i]] - dropped == 12,
+                $sformatf("next hop %0d: the model drops %0d of 12 frames under cause %0d", entries[i],
+                          env.scoreboard.drop_causes[causes[i]] - dropped, causes[i]));
+        env.axi.read_ok(REG_STICKY, sticky);
+        require(sticky == (32'h8000_0000 | causes[i]),
+                $sformatf("next hop %0d: STICKY 0x%08h, cause %0d expected", entries[i], sticky, causes[i]));
+      end
+      env.clear_sticky();
+    end
   endtask
 endclass
