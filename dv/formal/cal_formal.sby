@@ -47,6 +47,9 @@ fifo: smtbmc yices
 content: smtbmc bitwuzla
 reach: btor btormc
 
+# The content model is simplified at word level before the proof. Since the engine's decode moved
+# out of the sequencer, bitwuzla no longer finishes the induction step on the netlist as read within
+# the timeout, although every register's next state is unchanged.
 [script]
 order: read_slang -f dv/formal/formal.f --top cal_formal_top -G RTL_ENGINE=0 -G CHECK_PROGRESS=0 -G CHECK_COMMIT=0 -G CHECK_ATOMIC=0 -G CHECK_OPS=0 -G CHECK_FIFO=0
 progress: read_slang -f dv/formal/formal.f --top cal_formal_top -G RTL_ENGINE=0 -G CHECK_ORDER=0 -G CHECK_COMMIT=0 -G CHECK_ATOMIC=0 -G CHECK_OPS=0 -G CHECK_FIFO=0
@@ -57,6 +60,9 @@ reach: read_slang -f dv/formal/formal.f -f rtl/update/update.f --top cal_formal_
 ops: read_slang -f dv/formal/formal.f --top cal_formal_top -G RTL_ENGINE=0 -G CHECK_ORDER=0 -G CHECK_PROGRESS=0 -G CHECK_COMMIT=0 -G CHECK_ATOMIC=0 -G CHECK_FIFO=0
 content: read_slang -f dv/formal/content.f --top cal_formal_content
 content: prep -top cal_formal_content
+content: opt -full
+content: wreduce
+content: opt_clean -purge
 ~content: prep -top cal_formal_top
 
 [files]

@@ -1,5 +1,5 @@
 # FORMAL
-# Each task of the proof file runs in its own folder under build/formal. The summary fails the
+# Each task of a proof file runs in its own folder under build/formal. The summary fails the
 # target when a task fails, stays undecided, runs out of time or does not run at all.
 
 SBY ?= sby
@@ -16,20 +16,43 @@ EDITOR_SBY := dv/formal/cal_editor_formal.sby
 EDITOR_PREFIX := $(FORMAL_OUT)/cal_editor_formal
 EDITOR_TASKS := punt events reach
 
-.PHONY: formal $(addprefix formal-,$(FORMAL_TASKS) $(FORMAL_MANUAL))
+# Resolver transaction rules and protection select, from a third proof file
+NHR_SBY := dv/formal/cal_nhr_formal.sby
+NHR_PREFIX := $(FORMAL_OUT)/cal_nhr_formal
+NHR_TASKS := nhr_drain nhr_bound nhr_prot nhr_atomic
+NHR_MANUAL := nhr_reach
 
-# Both proof files run one after the other, and both summaries print before the verdict
+# Every task runs as its own sby call, at most FORMAL_JOBS at a time and the longest first. One sby
+# call for many tasks shares its process slots among them, and a task's timeout then also counts
+# the time it waits for a slot.
+FORMAL_RUNS := engine-order engine-atomic engine-content engine-commit nhr-nhr_atomic editor-punt \
+  nhr-nhr_bound editor-events nhr-nhr_prot nhr-nhr_drain editor-reach engine-fifo engine-progress \
+  engine-ops
+
+.PHONY: formal formal-runs $(addprefix formal-run-,$(FORMAL_RUNS))
+.PHONY: $(addprefix formal-,$(FORMAL_TASKS) $(FORMAL_MANUAL) $(NHR_TASKS) $(NHR_MANUAL))
+
 formal:
-	@rm -rf $(addprefix $(FORMAL_PREFIX)_,$(FORMAL_TASKS)) $(addprefix $(EDITOR_PREFIX)_,$(EDITOR_TASKS))
+	@rm -rf $(addprefix $(FORMAL_PREFIX)_,$(FORMAL_TASKS)) \
+	  $(addprefix $(EDITOR_PREFIX)_,$(EDITOR_TASKS)) $(addprefix $(NHR_PREFIX)_,$(NHR_TASKS))
 	@mkdir -p $(FORMAL_OUT)
-	@$(SBY) -f -j $(FORMAL_JOBS) --prefix $(FORMAL_PREFIX) $(FORMAL_SBY) $(FORMAL_TASKS) \
-	  >$(FORMAL_OUT)/sby.log 2>&1 || true
-	@$(SBY) -f -j $(FORMAL_JOBS) --prefix $(EDITOR_PREFIX) $(EDITOR_SBY) $(EDITOR_TASKS) \
-	  >$(FORMAL_OUT)/sby-editor.log 2>&1 || true
+	@$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) formal-runs || true
 	@status=0; \
 	$(PYTHON) dv/formal/formal_summary.py --prefix $(FORMAL_PREFIX) $(FORMAL_TASKS) || status=1; \
 	$(PYTHON) dv/formal/formal_summary.py --prefix $(EDITOR_PREFIX) $(EDITOR_TASKS) || status=1; \
+	$(PYTHON) dv/formal/formal_summary.py --prefix $(NHR_PREFIX) $(NHR_TASKS) || status=1; \
 	exit $$status
+
+formal-runs: $(addprefix formal-run-,$(FORMAL_RUNS))
+
+$(addprefix formal-run-engine-,$(FORMAL_TASKS)): formal-run-engine-%:
+	@$(SBY) -f --prefix $(FORMAL_PREFIX) $(FORMAL_SBY) $* >$(FORMAL_OUT)/sby-$*.log 2>&1 || true
+
+$(addprefix formal-run-editor-,$(EDITOR_TASKS)): formal-run-editor-%:
+	@$(SBY) -f --prefix $(EDITOR_PREFIX) $(EDITOR_SBY) $* >$(FORMAL_OUT)/sby-editor-$*.log 2>&1 || true
+
+$(addprefix formal-run-nhr-,$(NHR_TASKS)): formal-run-nhr-%:
+	@$(SBY) -f --prefix $(NHR_PREFIX) $(NHR_SBY) $* >$(FORMAL_OUT)/sby-$*.log 2>&1 || true
 
 # One task alone, for debugging, or a task outside CI
 $(addprefix formal-,$(FORMAL_TASKS) $(FORMAL_MANUAL)): formal-%:
@@ -38,6 +61,12 @@ $(addprefix formal-,$(FORMAL_TASKS) $(FORMAL_MANUAL)): formal-%:
 	@$(SBY) -f --prefix $(FORMAL_PREFIX) $(FORMAL_SBY) $* >$(FORMAL_OUT)/sby-$*.log 2>&1 || true
 	@$(PYTHON) dv/formal/formal_summary.py --prefix $(FORMAL_PREFIX) $*
 
+$(addprefix formal-,$(NHR_TASKS) $(NHR_MANUAL)): formal-%:
+	@rm -rf $(NHR_PREFIX)_$*
+	@mkdir -p $(FORMAL_OUT)
+	@$(SBY) -f --prefix $(NHR_PREFIX) $(NHR_SBY) $* >$(FORMAL_OUT)/sby-$*.log 2>&1 || true
+	@$(PYTHON) dv/formal/formal_summary.py --prefix $(NHR_PREFIX) $*
+
 # Editor buffer bounds alone
 .PHONY: formal-editor
 formal-editor:
@@ -45,3 +74,10 @@ formal-editor:
 	@$(SBY) -f -j $(FORMAL_JOBS) --prefix $(EDITOR_PREFIX) $(EDITOR_SBY) \
 	  $(EDITOR_TASKS) >$(FORMAL_OUT)/sby-editor.log 2>&1 || true
 	@$(PYTHON) dv/formal/formal_summary.py --prefix $(EDITOR_PREFIX) $(EDITOR_TASKS)
+
+# Resolver proofs alone
+.PHONY: formal-nhr
+formal-nhr:
+	@rm -rf $(addprefix $(NHR_PREFIX)_,$(NHR_TASKS)) && mkdir -p $(FORMAL_OUT)
+	@$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(addprefix formal-run-nhr-,$(NHR_TASKS)) || true
+	@$(PYTHON) dv/formal/formal_summary.py --prefix $(NHR_PREFIX) $(NHR_TASKS)
