@@ -7,9 +7,11 @@ manager on a bus of the same kind. Frames that need software leave on a punt por
 the ILM in transactions that take effect from an exact packet sequence number. The target is ASAP7
 at 533 MHz.
 
-This is release 1.0 of the block. The specification is [doc/interface.rst](doc/interface.rst), the
-verification plan [doc/verification.rst](doc/verification.rst) and the design review record
-[doc/design_review.rst](doc/design_review.rst). The tools that run each step are named in
+This is release 1.0 of the engine. The IP also holds the engine's first companion block, the
+next-hop resolver, which has its own section below. The engine's specification is
+[doc/interface.rst](doc/interface.rst), the resolver's [doc/nhr_interface.rst](doc/nhr_interface.rst),
+the verification plan of both [doc/verification.rst](doc/verification.rst) and the design review
+record [doc/design_review.rst](doc/design_review.rst). The tools that run each step are named in
 [tools/](tools/README.rst).
 
 ```
@@ -117,16 +119,19 @@ Rumur (Debian package `rumur`), and the layout and gate-level targets need OpenR
 
 | target | what it does |
 |---|---|
-| `lint` | Verilator `-Wall` and slang on the shipped build at 65,536 and 4,096 entries, and the register header check |
-| `elab` | synthesis lint: no latch, combinational loop, undriven or multiply driven net |
-| `test` | the reference model's own checks, unit testbenches of the ingress, the update engine and the two-port RAM wrappers, and every top-level test of `dv/tb/tests.txt`, in the simulator with assertions on and random initial state; tshark checks the output label stacks |
+| `lint` | Verilator `-Wall` and slang on the engine's shipped build at 65,536 and 4,096 entries and on the resolver's at its default and test sizes, and the check of both register headers |
+| `elab` | synthesis lint of both blocks at the same sizes: no latch, combinational loop, undriven or multiply driven net |
+| `test` | the reference model's own checks, unit testbenches of the ingress, the update engine and the two-port RAM wrappers, and every top-level test of `dv/tb/tests.txt`, in the simulator with assertions on and random initial state; tshark checks the output label stacks. Also the resolver's model checks, unit testbenches and top-level tests (`test-nhr`, `unit-nhr`, see below) |
 | `coverage` | the same tests in Verilator, line and branch coverage of `rtl/` |
 | `formal` | SymbiYosys proofs at 16 entries and the editor buffer bounds (see [dv/formal/README.rst](dv/formal/README.rst)) |
 | `mutants` | the 30 rows of `dv/mutants/mutants.tsv` and the targeted rows of `dv/mutants/targeted.tsv`, deliberate test bugs each planted in a copy and run against its test |
-| `model` | the two Murphi models of the transaction protocol |
+| `model` | the two Murphi models of the transaction protocol and the model of the resolver's drain rule |
 | `throughput`, `latency`, `update-rate`, `commit-latency` | the target measurements, reported in `build/reports/` |
 | `random-long` | the random test on four seeds of about two million frames each |
-| `synth` | synthesis and timing of the whole block at 65,536 and 4,096 entries |
+| `test-nhr`, `unit-nhr`, `test-chain` | the resolver's model checks and top-level tests of `dv/nhr/tb/tests.txt`, its unit testbenches, and the engine feeding the resolver, each checked by its own model (all part of `test`) |
+| `nhr-throughput`, `nhr-latency`, `nhr-update-rate`, `nhr-commit-latency`, `nhr-event-latency`, `nhr-hash-balance` | the resolver's target measurements (`nhr-measure` runs them all), reported in `build/reports/` |
+| `tb-nhr-verilator`, `test-nhr-verilator` | the resolver's testbench built and run in Verilator |
+| `synth` | synthesis and timing of the whole engine at 65,536 and 4,096 entries, and of the resolver (`synth-nhr`) at its default and layout sizes |
 | `pnr` | synthesis at 4,096 entries, then placement and routing of the whole block under the stock OpenROAD flow from [syn/config.mk](syn/config.mk) and [syn/cal_top.sdc](syn/cal_top.sdc); `pnr-units` lays out unit by unit from the same config |
 | `gate-sim`, `gate-reset` | the synthesized netlist at 4,096 entries in the simulator: one top-level test against the reference model, and reset from unknown values |
 | `equiv`, `equiv-synth` | the routed (or synthesized) netlist proved equal to the RTL at 4,096 entries |
@@ -185,7 +190,119 @@ last run on the tree before it: `model` (the Murphi models follow the protocol, 
 `random-long`, and of `mutants` every row but M04 and M28. Those two, whose file or
 RAM changed, are killed again (`make mutants MUTANT_IDS="M04 M28"`).
 
+## Next-hop resolver
+
+The next-hop resolver is the IP's first companion block. It sits between the engine's main output
+and the traffic manager and turns each frame's 16-bit next hop into a destination (12 bits), an
+adjacency (16 bits) and a backup flag. A next hop names a path or an ECMP group, and a group picks
+one of its paths by a CRC-32 flow hash through its bucket array. Each path has a primary and a
+backup, chosen by a protection state that hardware events set down within two cycles. Software
+changes next hops in transactions that take effect from an exact sequence number in both pipes, so
+group changes are hitless. The specification is [doc/nhr_interface.rst](doc/nhr_interface.rst).
+
+```
+ in_* ---->+-----------+  beats  +-----------+  beats   +-----------+---> out_* (dest, adj,
+ (engine's | ingress   |-------->| data FIFO |--------->|  output   |     backup)
+  out_*)   | contract, |         | 64 beats  |          | attach,   |
+ in_ready <| windows,  |         +-----------+  results | drop, hold|---> frame ends
+           | numbering |--+                      +----->+-----------+         |
+           +-----------+  | windows              |                            v
+                 |     +-------+ requests +---------------+          +-----------------+
+                 |     | hash  |--------->| lookup sched, |<-- down --| protection state|<-- prot_*
+                 |     +-------+          | pipe 0 and 1: |   bits    +-----------------+
+                 |                        | NH, buckets,  |                   ^
+                 |                        | paths, select |                   | DOWN, UP
+                 |                        +---------------+                   |
+                 | seq, epoch                 ^ writes, rd_next               |
+                 |        +----------------------------------+  commands  +-----------------+
+                 +------->| update engine (shared txn core)  |<-----------| AXI4-Lite regs, |<-- s_axi_*
+                          +----------------------------------+  status    | counters, STICKY|--> irq
+                                                                          +-----------------+
+```
+
+The top level is `cal_nhr_top` in [rtl/nhr/cal_nhr_top.sv](rtl/nhr/cal_nhr_top.sv), with the file
+list [rtl/nhr/cal_nhr.f](rtl/nhr/cal_nhr.f). Its input ports connect port for port to the engine's
+main output (`out_nh` to `in_nh`).
+
+| ports | direction | what they carry |
+|---|---|---|
+| `clk`, `rst` | in | one clock and one synchronous active-high reset |
+| `in_*`, `in_ready` | in, ready out | the engine's output bus: four 32-byte segments with valid, start, end, empty, error, port, next hop and TTL metadata |
+| `out_*`, `out_ready` | out, ready in | the same bus with `out_dest`, `out_adj` and `out_backup` on start segments, TTL metadata and port passed through |
+| `prot_valid`, `prot_group` | in | four protection event lanes, a 10-bit group each, no ready |
+| `s_axi_*` | slave | AXI4-Lite, 12-bit address, 32-bit data |
+| `irq` | out | STICKY and protection event interrupt |
+
+| parameter | default | meaning |
+|---|---|---|
+| `NH_ENTRIES` | 16,384 | next-hop table entries, a power of two from 4,096 to 65,536 |
+| `BUCKETS` | 16,384 | bucket table entries, a power of two from 4,096 to 65,536 |
+| `PATHS` | 4,096 | path table entries, a power of two from 2,048 to 65,536 |
+
+The register header is [sw/cal_nhr_regs.h](sw/cal_nhr_regs.h), generated by the same script as the
+engine's and checked by `make lint`.
+
+Features:
+
+- The engine's contract checker with one-segment frames of 29 bytes and more allowed, a 64-beat data
+  FIFO, header windows of the first three segments, up to three windows completing in one beat, and
+  numbering and epoch binding when a window completes, so a stalled output holds up no commit.
+  `in_ready` comes from a flop and limits the data FIFO and the frames in flight to 120.
+- A flow hash over two VLAN tags, the label stack to depth eight with the entropy label, IPv4 and IPv6
+  addresses, protocol, flow label and TCP and UDP ports, or the MAC addresses of other EtherTypes,
+  with field groups and a seed from registers. CRC-32 over a 512-bit key, two frames a cycle in four
+  stages.
+- Two pipes by sequence parity with key FIFOs, a reserved write slot every 16 cycles, NH read with
+  slot selection by epoch, bucket read at the group's base with the hash's low k bits, path read and
+  protection select. Every frame passes every stage, and an ordered merge restores global order.
+- Transactions on the shared transaction core of the engine (command FIFO, sequencer, boundary,
+  retire with fold, two logs, abort, 256-entry limit, shadow, sweep), with the drain rule: RETIRED
+  only once every frame numbered below the boundary has completed its path read, empty commits
+  included. BUCKET and PATH writes and DOWN and UP commands execute in command order.
+- 1,024 protection groups with down bits and event flags, four event lanes, every group down after
+  reset, UP refused while a group's event flag is set.
+- Drop causes CONTRACT, NH_RANGE, NH_MISS, BUCKET_INVALID, PATH_INVALID and PATH_DOWN, each frame
+  removed segment by segment with one cause, the last segment of an open frame held until its next
+  segment or abort arrives, and three frame ends a cycle counted.
+- 64-bit counters, STICKY first cause in input order, protection windows and interrupt, on the
+  engine's AXI4-Lite slave, counter bank and sticky logic, shared by parameters.
+
+### Resolver results
+
+Figures measured on this tree at the test sizes (`NH_ENTRIES` and `BUCKETS` 4,096, `PATHS` 2,048),
+each with the make target that produced it. Targets are the customer's and the resolver plan's.
+Throughput counts each frame's bus length plus 20 bytes, at the engine's input (the frame before its
+two pushed labels), as the engine's figure does.
+
+| figure | target | measured | make target |
+|---|---|---|---|
+| throughput at the engine's 18 frame sizes from 64 to 9,216 bytes, as the engine emits them pushing two labels (8 bytes longer) | 400 Gb/s, no loss, `in_ready` never low while `out_ready` is high | 400.2 to 400.4 Gb/s offered and delivered, no frame lost, `in_ready` never low | `nhr-throughput` |
+| start of frame in to start of frame out, unblocked, same 18 sizes | at most 32 cycles | at most 22 cycles | `nhr-latency` |
+| table writes under 400 Gb/s of 72-byte frames, NH stages and plain writes mixed | at least 10 M/s | 28.8 M/s | `nhr-update-rate` |
+| commit effective, from the COMMIT write to COMMITTED read | at most 64 cycles | at most 7 cycles over 200 commits | `nhr-commit-latency` |
+| event effective at the select stage | at most 4 cycles, 2 by the specification | from t + 2 over 80 events | `nhr-event-latency` |
+| hash balance, 65,536 flows, groups of 2, 4, 8 and 16 paths with equal bucket counts, and 3 to 15 paths at k = 12 | every path within 10 % of the mean | worst 7.5 % (16 paths), at most 4.4 % at k = 12 | `nhr-hash-balance` |
+| clear sweep after reset | max(`NH_ENTRIES`/8, `BUCKETS`, `PATHS`) cycles | 4,104 cycles from `CMD_STATUS` reads for 4,096, 8,200 for 8,192 | `test` (`sweep_length`, `sweep_length_wide`) |
+| synthesis at 533 MHz (1,876 ps), ASAP7 slow corner, 16,384/16,384/4,096 | met | estimated slack +46 ps, 198,138 cells, 125 macros | `synth-nhr` |
+| the same at 4,096/4,096/2,048 | met | estimated slack +16 ps, 194,522 cells, 85 macros | `synth-nhr` |
+
+The update rate is limited by the testbench's one-at-a-time register writes, so it is a lower bound,
+and the commit figure includes a register read, so it is an upper bound. The event figure is read at
+the ports from the frames that use the backup, with the select stage at `w + 18` as the specification
+gives it. The sweep figures include the register reads that observe it.
+
+| check | result | make target |
+|---|---|---|
+| lint (Verilator `-Wall`, slang) at both sizes, register header | clean | `lint` |
+| synthesis lint | no latch, loop, undriven or multiply driven net | `elab` |
+| model checks, unit testbenches (ingress and output, hash, lookup and protection, update engine, registers) and 33 top-level tests and the chained test | all pass | `test` (`test-nhr`, `unit-nhr`) |
+| proofs at 16 entries: drain rule, boundary within its bound, protection select | full proofs by k-induction | `formal` |
+| commit atomicity and order on the shared transaction core | bounded to depth 28, which reaches a commit of the watched entry and reads on both sides of its boundary | `formal` |
+| Murphi model of the drain rule | no error found (68,956 states); each of three broken variants fails | `model` |
+
 ## Known issues
+
+Of the engine:
 
 - In the one run of `make coverage formal` on this tree, at a machine load average of 15 to 20, the
   editor's `punt` bound ran past its 600 s limit and failed. Run again alone (`make formal-editor`)
@@ -218,3 +335,35 @@ RAM changed, are killed again (`make mutants MUTANT_IDS="M04 M28"`).
 - The queueing wait after a jumbo burst (up to 198 cycles) is larger than the plan's estimate of
   about 46 cycles, because the measured burst is four MACs of queued short frames at the full bus
   rate. It is reported, not a target.
+
+Of the resolver:
+
+- The resolver is not yet closed as the engine is. Its line and branch coverage is not measured
+  (`make coverage` covers the engine's tests, and the resolver's testbench runs in Verilator with
+  `tb-nhr-verilator` but joins no coverage run), it has no drawn mutants, and it has not been laid
+  out, proved equal as a netlist or run at gate level.
+- The commit atomicity proof on the resolver's update engine is bounded to depth 28, not a full
+  proof. It reaches one commit of the watched entry, not its retire pass or a second commit. The
+  engine's full atomicity and content proofs run on the same shared core with the engine's decode.
+- The boundary bound proof assumes that every frame completes its path read within 144 cycles of
+  being numbered. That figure comes from the latency table and the in-flight limit by argument, not
+  from a proof. A bound checker asserts it, and the 200-cycle bound, in every resolver test.
+- The synthesis margin is small at the layout size (+16 ps estimated after buffering, -248 ps before
+  it, `synth-nhr`). The worst paths run from the data FIFO's bank logic and the output's element
+  buffer into the output register.
+- `CMD_STATUS` level can exceed the FIFO depth by up to 15, because the write queues report landing
+  only as a whole and a write counts until both queues have drained. The specification states it.
+- The `planted` test switches off the checkers bound into the design once it plants values that no
+  command could write, because the proof properties' checker follows the tables through commands.
+  The simulator warns in every resolver run that the backdoor adds a second writer to the macro
+  models.
+- The unit testbench of the resolver's update engine keeps its own model, written by the unit's
+  designer, so it is not independent of the RTL. The top-level tests, against the reference model,
+  are.
+- Where a plain write or a protection command lands at a time the ports cannot fix, the model
+  accepts the old or the new result for the frames in that window, so those frames are checked
+  against two outcomes.
+- The specification gives no maximum frame length at the resolver's input. The tests send up to
+  9,224 bytes.
+- The two-port memories use 256-word macros for banks of 128 words (32 in the resolver's data FIFO),
+  so half of each macro, or more, is unused. A smaller macro would need another layout run.
