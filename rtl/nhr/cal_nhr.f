@@ -26,6 +26,7 @@ rtl/exception/cal_event_counters.sv
 rtl/exception/cal_sticky_first.sv
 rtl/regs/cal_regs_pkg.sv
 rtl/regs/cal_axil_slave.sv
+rtl/regs/cal_cmd_words.sv
 -f rtl/nhr/ingress/ingress.f
 -f rtl/nhr/hash/hash.f
 -f rtl/nhr/lookup/lookup.f

@@ -17,7 +17,7 @@ module cal_regs
 
   localparam int unsigned ADDR_W = AXI_ADDR_W;
   localparam int unsigned DATA_W = AXI_DATA_W;
-  localparam int unsigned OPERAND_WORDS = 3;
+  localparam int unsigned CMD_WORDS = 4;
   localparam int unsigned COUNTER_SEL_LSB = $clog2(COUNTER_STRIDE);
   localparam int unsigned COUNTER_SEL_W = $clog2(NUM_COUNTERS);
   localparam logic [ADDR_W-1:0] COUNTER_END =
@@ -34,42 +34,39 @@ module cal_regs
       | (DATA_W'(TXN_LOG2) << CONFIG_TXN_LOG2_LSB);
 
   // WRITE CHANNEL
-  logic                   write_exec;
-  logic [     ADDR_W-1:0] write_addr;
-  logic [     DATA_W-1:0] strobe_mask;
-  logic [     DATA_W-1:0] write_bits;
-  logic                   write_slverr;
-  logic                   push_accept;
-  logic                   push_refuse;
-  logic [ERR_FLAGS_W-1:0] err_clear;
-  logic                   sticky_clear;
-  logic [     DATA_W-1:0] write_old;
-  logic [     DATA_W-1:0] write_new;
+  logic                               write_exec;
+  logic [     ADDR_W-1:0]             write_addr;
+  logic [     DATA_W-1:0]             strobe_mask;
+  logic [     DATA_W-1:0]             write_bits;
+  logic                               write_slverr;
+  logic                               push_refuse;
+  logic                               sticky_clear;
+  logic [     DATA_W-1:0]             write_old;
+  logic [     DATA_W-1:0]             write_new;
 
   // READ CHANNEL
-  logic [     ADDR_W-1:0] ar_addr_q;
-  logic                   read_capture;
-  logic [     DATA_W-1:0] read_data;
-  logic                   read_slverr;
-  logic                   capture_high;
-  logic                   in_counters;
-  logic [     DATA_W-1:0] counter_high_q;
+  logic [     ADDR_W-1:0]             ar_addr_q;
+  logic                               read_capture;
+  logic [     DATA_W-1:0]             read_data;
+  logic                               read_slverr;
+  logic                               capture_high;
+  logic                               in_counters;
+  logic [     DATA_W-1:0]             counter_high_q;
 
   // REGISTERS
-  logic [    ETYPE_W-1:0] etype_q;
-  logic [    ETYPE_W-1:0] tag_type0_q;
-  logic [    ETYPE_W-1:0] tag_type1_q;
-  logic [      TTL_W-1:0] pipe_ttl_q;
-  logic [     DATA_W-1:0] operand_q            [OPERAND_WORDS];
-  logic [     DATA_W-1:0] opcode_word_q;
-  logic                   push_q;
-  logic                   refused_q;
-  logic [ERR_FLAGS_W-1:0] err_flags_q;
-  logic                   sticky_clear_q;
-  logic                   irq_enable_q;
-  logic                   irq_q;
-  logic [     DATA_W-1:0] read_view_tag_types;
-  logic [     DATA_W-1:0] read_view_irq_enable;
+  logic [    ETYPE_W-1:0]             etype_q;
+  logic [    ETYPE_W-1:0]             tag_type0_q;
+  logic [    ETYPE_W-1:0]             tag_type1_q;
+  logic [      TTL_W-1:0]             pipe_ttl_q;
+  logic [  CMD_WORDS-1:0]             write_word;
+  logic                               write_err;
+  logic [  CMD_WORDS-1:0][DATA_W-1:0] cmd_word;
+  logic [ERR_FLAGS_W-1:0]             err_flags_q;
+  logic                               sticky_clear_q;
+  logic                               irq_enable_q;
+  logic                               irq_q;
+  logic [     DATA_W-1:0]             read_view_tag_types;
+  logic [     DATA_W-1:0]             read_view_irq_enable;
 
   // AXI4-LITE SLAVE
   cal_axil_slave u_slave (
@@ -90,23 +87,13 @@ module cal_regs
   // WRITE DECODE
   always_comb begin
     write_slverr = 1'b0;
-    push_accept  = 1'b0;
-    push_refuse  = 1'b0;
-    err_clear    = '0;
     sticky_clear = 1'b0;
     case (write_addr)
-      REG_ETYPE, REG_TAG_TYPES, REG_PIPE_TTL, REG_CMD0, REG_CMD1, REG_CMD2, REG_IRQ_ENABLE: begin
+      REG_ETYPE, REG_TAG_TYPES, REG_PIPE_TTL, REG_CMD0, REG_CMD1, REG_CMD2, REG_IRQ_ENABLE,
+          REG_ERR_FLAGS: begin
       end
       REG_CMD3: begin
-        if (cmd.full || err_flags_q[ERR_PUSH_FULL]) begin
-          write_slverr = 1'b1;
-          push_refuse  = 1'b1;
-        end else begin
-          push_accept = 1'b1;
-        end
-      end
-      REG_ERR_FLAGS: begin
-        err_clear = write_bits[ERR_FLAGS_W-1:0];
+        write_slverr = push_refuse;
       end
       REG_STICKY: begin
         sticky_clear = write_bits[STICKY_VALID_BIT];
@@ -124,10 +111,6 @@ module cal_regs
       REG_ETYPE: write_old = DATA_W'(etype_q);
       REG_TAG_TYPES: write_old = read_view_tag_types;
       REG_PIPE_TTL: write_old = DATA_W'(pipe_ttl_q);
-      REG_CMD0: write_old = operand_q[0];
-      REG_CMD1: write_old = operand_q[1];
-      REG_CMD2: write_old = operand_q[2];
-      REG_CMD3: write_old = opcode_word_q;
       REG_IRQ_ENABLE: write_old = read_view_irq_enable;
       default: write_old = '0;
     endcase
@@ -142,9 +125,6 @@ module cal_regs
       tag_type1_q  <= TAG_TYPE1_DEFAULT;
       pipe_ttl_q   <= PIPE_TTL_DEFAULT;
       irq_enable_q <= 1'b0;
-      for (int w = 0; w < OPERAND_WORDS; w++) begin
-        operand_q[w] <= '0;
-      end
     end else if (write_exec) begin
       case (write_addr)
         REG_ETYPE: etype_q <= write_new[ETYPE_W-1:0];
@@ -153,9 +133,6 @@ module cal_regs
           tag_type1_q <= write_new[TAG_TYPES_TYPE1_LSB+:ETYPE_W];
         end
         REG_PIPE_TTL: pipe_ttl_q <= write_new[TTL_W-1:0];
-        REG_CMD0: operand_q[0] <= write_new;
-        REG_CMD1: operand_q[1] <= write_new;
-        REG_CMD2: operand_q[2] <= write_new;
         REG_IRQ_ENABLE: irq_enable_q <= write_new[IRQ_ENABLE_STICKY_BIT];
         default: begin
         end
@@ -164,40 +141,36 @@ module cal_regs
   end
 
   assign cfg.etype_mpls = etype_q;
-  assign cfg.tag_type0  = tag_type0_q;
-  assign cfg.tag_type1  = tag_type1_q;
-  assign cfg.pipe_ttl   = pipe_ttl_q;
+  assign cfg.tag_type0 = tag_type0_q;
+  assign cfg.tag_type1 = tag_type1_q;
+  assign cfg.pipe_ttl = pipe_ttl_q;
 
-  // COMMAND PUSH
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      push_q        <= 1'b0;
-      refused_q     <= 1'b0;
-      opcode_word_q <= '0;
-    end else begin
-      push_q    <= write_exec && push_accept;
-      refused_q <= write_exec && push_refuse;
-      if (write_exec && push_accept) begin
-        opcode_word_q <= write_new;
-      end
-    end
-  end
+  // COMMAND WORDS AND ERROR FLAGS
+  assign write_word = {
+    write_addr == REG_CMD3, write_addr == REG_CMD2, write_addr == REG_CMD1, write_addr == REG_CMD0
+  };
+  assign write_err = write_addr == REG_ERR_FLAGS;
 
-  assign cmd.push    = push_q;
-  assign cmd.refused = refused_q;
-  assign cmd.cmd     = {opcode_word_q, operand_q[2], operand_q[1], operand_q[0]};
-
-  // ERROR FLAGS
-  // A flag raised in the cycle software clears it stays set, so no error is lost.
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      err_flags_q <= '0;
-    end else begin
-      err_flags_q <= (err_flags_q & ~(write_exec ? err_clear : '0))
-          | cmd.err_set
-          | (ERR_FLAGS_W'(write_exec && push_refuse) << ERR_PUSH_FULL);
-    end
-  end
+  cal_cmd_words #(
+      .ERR_W        (ERR_FLAGS_W),
+      .PUSH_FULL_BIT(ERR_PUSH_FULL)
+  ) u_cmd_words (
+      .clk        (clk),
+      .rst        (rst),
+      .write_exec (write_exec),
+      .write_word (write_word),
+      .write_err  (write_err),
+      .strobe_mask(strobe_mask),
+      .write_bits (write_bits),
+      .push_refuse(push_refuse),
+      .words      (cmd_word),
+      .err_flags  (err_flags_q),
+      .full       (cmd.full),
+      .err_set    (cmd.err_set),
+      .push       (cmd.push),
+      .refused    (cmd.refused),
+      .command    (cmd.cmd)
+  );
 
   // STICKY CLEAR AND INTERRUPT
   always_ff @(posedge clk) begin
@@ -255,10 +228,10 @@ module cal_regs
         REG_ETYPE:         read_data = DATA_W'(etype_q);
         REG_TAG_TYPES:     read_data = read_view_tag_types;
         REG_PIPE_TTL:      read_data = DATA_W'(pipe_ttl_q);
-        REG_CMD0:          read_data = operand_q[0];
-        REG_CMD1:          read_data = operand_q[1];
-        REG_CMD2:          read_data = operand_q[2];
-        REG_CMD3:          read_data = opcode_word_q;
+        REG_CMD0:          read_data = cmd_word[0];
+        REG_CMD1:          read_data = cmd_word[1];
+        REG_CMD2:          read_data = cmd_word[2];
+        REG_CMD3:          read_data = cmd_word[3];
         REG_CMD_STATUS: begin
           read_data[CMD_STATUS_LEVEL_LSB+:CMD_LEVEL_W] = cmd.level;
           read_data[CMD_STATUS_FULL_BIT]               = cmd.full;

@@ -21,7 +21,7 @@ module cal_nhr_regs
 
   localparam int unsigned ADDR_W = AXI_ADDR_W;
   localparam int unsigned DATA_W = AXI_DATA_W;
-  localparam int unsigned OPERAND_WORDS = 3;
+  localparam int unsigned CMD_WORDS = 4;
   localparam int unsigned INC_W = 4;  // at most seven a cycle, on CONTRACT
   localparam int unsigned COUNTER_SEL_LSB = $clog2(NCOUNTER_STRIDE);
   localparam int unsigned COUNTER_SEL_W = $clog2(NHR_COUNTERS);
@@ -67,9 +67,7 @@ module cal_nhr_regs
   logic     [         DATA_W-1:0]                  write_bits;
   logic                                            write_slverr;
   logic                                            write_prot_flags;
-  logic                                            push_accept;
   logic                                            push_refuse;
-  logic     [NHR_ERR_FLAGS_W-1:0]                  err_clear;
   logic                                            sticky_clear;
   logic     [         DATA_W-1:0]                  write_old;
   logic     [         DATA_W-1:0]                  write_new;
@@ -95,10 +93,9 @@ module cal_nhr_regs
   logic     [               15:0]                  tag_type1_q;
   logic     [  HASH_FIELDS_W-1:0]                  hash_fields_q;
   logic     [         HASH_W-1:0]                  hash_seed_q;
-  logic     [         DATA_W-1:0]                  operand_q           [OPERAND_WORDS];
-  logic     [         DATA_W-1:0]                  opcode_word_q;
-  logic                                            push_q;
-  logic                                            refused_q;
+  logic     [      CMD_WORDS-1:0]                  write_word;
+  logic                                            write_err;
+  logic     [      CMD_WORDS-1:0][     DATA_W-1:0] cmd_word;
   logic     [NHR_ERR_FLAGS_W-1:0]                  err_flags_q;
   logic                                            sticky_clear_q;
   logic     [  NIRQ_ENABLE_W-1:0]                  irq_enable_q;
@@ -160,24 +157,13 @@ module cal_nhr_regs
 
   always_comb begin
     write_slverr = 1'b0;
-    push_accept  = 1'b0;
-    push_refuse  = 1'b0;
-    err_clear    = '0;
     sticky_clear = 1'b0;
     case (write_addr)
       NREG_ETYPE, NREG_TAG_TYPES, NREG_HASH_FIELDS, NREG_HASH_SEED, NREG_CMD0, NREG_CMD1,
-          NREG_CMD2, NREG_IRQ_ENABLE: begin
+          NREG_CMD2, NREG_IRQ_ENABLE, NREG_ERR_FLAGS: begin
       end
       NREG_CMD3: begin
-        if (cmd.full || err_flags_q[NERR_PUSH_FULL]) begin
-          write_slverr = 1'b1;
-          push_refuse  = 1'b1;
-        end else begin
-          push_accept = 1'b1;
-        end
-      end
-      NREG_ERR_FLAGS: begin
-        err_clear = write_bits[NHR_ERR_FLAGS_W-1:0];
+        write_slverr = push_refuse;
       end
       NREG_STICKY: begin
         sticky_clear = write_bits[NSTICKY_VALID_BIT];
@@ -196,10 +182,6 @@ module cal_nhr_regs
       NREG_TAG_TYPES: write_old = read_view_tag_types;
       NREG_HASH_FIELDS: write_old = DATA_W'(hash_fields_q);
       NREG_HASH_SEED: write_old = hash_seed_q;
-      NREG_CMD0: write_old = operand_q[0];
-      NREG_CMD1: write_old = operand_q[1];
-      NREG_CMD2: write_old = operand_q[2];
-      NREG_CMD3: write_old = opcode_word_q;
       NREG_IRQ_ENABLE: write_old = DATA_W'(irq_enable_q);
       default: write_old = '0;
     endcase
@@ -215,9 +197,6 @@ module cal_nhr_regs
       hash_fields_q <= NHASH_FIELDS_DEFAULT;
       hash_seed_q   <= NHASH_SEED_DEFAULT;
       irq_enable_q  <= '0;
-      for (int w = 0; w < OPERAND_WORDS; w++) begin
-        operand_q[w] <= '0;
-      end
     end else if (write_exec) begin
       case (write_addr)
         NREG_ETYPE: etype_q <= write_new[15:0];
@@ -227,9 +206,6 @@ module cal_nhr_regs
         end
         NREG_HASH_FIELDS: hash_fields_q <= write_new[HASH_FIELDS_W-1:0];
         NREG_HASH_SEED: hash_seed_q <= write_new;
-        NREG_CMD0: operand_q[0] <= write_new;
-        NREG_CMD1: operand_q[1] <= write_new;
-        NREG_CMD2: operand_q[2] <= write_new;
         NREG_IRQ_ENABLE: irq_enable_q <= write_new[NIRQ_ENABLE_W-1:0];
         default: begin
         end
@@ -237,42 +213,41 @@ module cal_nhr_regs
     end
   end
 
-  assign cfg.etype       = etype_q;
+  assign cfg.etype = etype_q;
   assign cfg.tag_type[0] = tag_type0_q;
   assign cfg.tag_type[1] = tag_type1_q;
   assign cfg.hash_fields = hash_fields_q;
-  assign cfg.hash_seed   = hash_seed_q;
+  assign cfg.hash_seed = hash_seed_q;
 
-  // COMMAND PUSH
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      push_q        <= 1'b0;
-      refused_q     <= 1'b0;
-      opcode_word_q <= '0;
-    end else begin
-      push_q    <= write_exec && push_accept;
-      refused_q <= write_exec && push_refuse;
-      if (write_exec && push_accept) begin
-        opcode_word_q <= write_new;
-      end
-    end
-  end
+  // COMMAND WORDS AND ERROR FLAGS
+  assign write_word = {
+    write_addr == NREG_CMD3,
+    write_addr == NREG_CMD2,
+    write_addr == NREG_CMD1,
+    write_addr == NREG_CMD0
+  };
+  assign write_err = write_addr == NREG_ERR_FLAGS;
 
-  assign cmd.push    = push_q;
-  assign cmd.refused = refused_q;
-  assign cmd.cmd     = {opcode_word_q, operand_q[2], operand_q[1], operand_q[0]};
-
-  // ERROR FLAGS
-  // A flag raised in the cycle software clears it stays set, so no error is lost.
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      err_flags_q <= '0;
-    end else begin
-      err_flags_q <= (err_flags_q & ~(write_exec ? err_clear : '0))
-          | cmd.err_set
-          | (NHR_ERR_FLAGS_W'(write_exec && push_refuse) << NERR_PUSH_FULL);
-    end
-  end
+  cal_cmd_words #(
+      .ERR_W        (NHR_ERR_FLAGS_W),
+      .PUSH_FULL_BIT(NERR_PUSH_FULL)
+  ) u_cmd_words (
+      .clk        (clk),
+      .rst        (rst),
+      .write_exec (write_exec),
+      .write_word (write_word),
+      .write_err  (write_err),
+      .strobe_mask(strobe_mask),
+      .write_bits (write_bits),
+      .push_refuse(push_refuse),
+      .words      (cmd_word),
+      .err_flags  (err_flags_q),
+      .full       (cmd.full),
+      .err_set    (cmd.err_set),
+      .push       (cmd.push),
+      .refused    (cmd.refused),
+      .command    (cmd.cmd)
+  );
 
   // PROTECTION FLAG CLEAR
   always_ff @(posedge clk) begin
@@ -463,10 +438,10 @@ module cal_nhr_regs
         NREG_TAG_TYPES:     read_data = read_view_tag_types;
         NREG_HASH_FIELDS:   read_data = DATA_W'(hash_fields_q);
         NREG_HASH_SEED:     read_data = hash_seed_q;
-        NREG_CMD0:          read_data = operand_q[0];
-        NREG_CMD1:          read_data = operand_q[1];
-        NREG_CMD2:          read_data = operand_q[2];
-        NREG_CMD3:          read_data = opcode_word_q;
+        NREG_CMD0:          read_data = cmd_word[0];
+        NREG_CMD1:          read_data = cmd_word[1];
+        NREG_CMD2:          read_data = cmd_word[2];
+        NREG_CMD3:          read_data = cmd_word[3];
         NREG_CMD_STATUS: begin
           read_data[NCMD_STATUS_LEVEL_LSB+:CMD_LEVEL_W] = cmd.level;
           read_data[NCMD_STATUS_FULL_BIT]               = cmd.full;

@@ -7,6 +7,7 @@ rtl/nhr/if/cal_nhr_cfg_if.sv
 rtl/nhr/if/cal_nhr_prot_if.sv
 rtl/nhr/if/cal_nhr_event_if.sv
 rtl/regs/cal_axil_slave.sv
+rtl/regs/cal_cmd_words.sv
 rtl/exception/cal_event_counters.sv
 rtl/exception/cal_sticky_first.sv
 -f rtl/nhr/regs/regs.f
