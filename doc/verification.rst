@@ -146,11 +146,13 @@ group                       tests
 forwarding and hash         ``basic``, ``nh_low``, ``frame_file_mix``, ``window``, ``three_ends``
 transactions                ``refusals``, ``limit_abort``, ``commit_beat``, ``stage_read``,
                             ``group_change``, ``commit_held``
-plain writes and reuse      ``inplace_light``, ``inplace_traffic``, ``planted``
+plain writes and reuse      ``inplace_light``, ``inplace_traffic``, ``planted`` (out-of-range values
+                            written into both replicas through a backdoor of the macro models)
 protection                  ``up_behind_retire``, ``event_command``, ``four_events``,
-                            ``reset_down``, ``event_latency``
-contract and reset          ``contract``, ``reset_traffic``, ``sweep_length``,
-                            ``sweep_length_wide``, ``counters``
+                            ``reset_down``, ``event_latency``, ``flag_clear_event``
+registers and errors        ``irq``, ``config_hash``, ``mac_error``, ``counters``
+contract and reset          ``contract``, ``reset_traffic``, ``first_cycle``, ``sweep_length``,
+                            ``sweep_length_wide``
 random mix                  ``random_1`` to ``random_4``
 engine and resolver         ``chain``, the engine's ``cal_top`` feeding ``cal_nhr_top`` port for
                             port, each checked by its own model
