@@ -19,8 +19,8 @@ COVERAGE_VERILATOR = $(VERILATOR) --binary --timing --assert --coverage-line --c
   -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
 
 # SUITES
-# Tests that set ILM_ENTRIES=65536 run on a second build of their testbench. Any other parameter word
-# in a list stops the target, because no build would match it.
+# Tests that set ILM_ENTRIES=65536 run on a second build of their testbench. A test with any other
+# parameter word runs on a build of its own, made with every parameter word of its line.
 COVERAGE_SUITES := top $(UNIT_TBS)
 COVERAGE_LIST_top := $(TB_LIST)
 COVERAGE_TOP_top := $(TB_TOP)
@@ -34,20 +34,24 @@ $(foreach unit,$(UNIT_TBS),$(eval COVERAGE_SOURCES_$(unit) := -f dv/unit/$(unit)
 COVERAGE_FULL_SIZE := -GILM_ENTRIES=65536
 COVERAGE_PARAMETERS := $(shell awk '$$1 !~ /^\#/ { for (i = 3; i <= NF; i++) if ($$i ~ /^-G/) \
   print FILENAME ":" $$1 ":" $$i }' $(wildcard $(foreach suite,$(COVERAGE_SUITES),$(COVERAGE_LIST_$(suite)))))
-COVERAGE_UNMATCHED := $(filter-out %:$(COVERAGE_FULL_SIZE),$(COVERAGE_PARAMETERS))
-$(foreach suite,$(COVERAGE_SUITES),$(eval COVERAGE_FULL_$(suite) := \
-  $(patsubst $(COVERAGE_LIST_$(suite)):%:$(COVERAGE_FULL_SIZE),%,$(filter $(COVERAGE_LIST_$(suite)):%,$(COVERAGE_PARAMETERS)))))
+COVERAGE_OTHER := $(filter-out %:$(COVERAGE_FULL_SIZE),$(COVERAGE_PARAMETERS))
+$(foreach suite,$(COVERAGE_SUITES),$(eval COVERAGE_OWN_$(suite) := $(sort \
+  $(foreach entry,$(filter $(COVERAGE_LIST_$(suite)):%,$(COVERAGE_OTHER)),$(word 2,$(subst :, ,$(entry)))))))
+$(foreach suite,$(COVERAGE_SUITES),$(eval COVERAGE_FULL_$(suite) := $(filter-out $(COVERAGE_OWN_$(suite)), \
+  $(patsubst $(COVERAGE_LIST_$(suite)):%:$(COVERAGE_FULL_SIZE),%,$(filter $(COVERAGE_LIST_$(suite)):%,$(COVERAGE_PARAMETERS))))))
+
+# $(call coverage_words,SUITE,TEST) gives the parameter words of a test's line
+coverage_words = $(patsubst $(COVERAGE_LIST_$(1)):$(2):%,%,$(filter $(COVERAGE_LIST_$(1)):$(2):%,$(COVERAGE_PARAMETERS)))
 
 COVERAGE_MODEL := $(patsubst dv/ref/%.c,$(COVERAGE_OUT)/model/%.o,$(TB_REF))
 COVERAGE_RESULTS := $(foreach suite,$(COVERAGE_SUITES),$(COVERAGE_TESTS_$(suite):%=$(COVERAGE_OUT)/run/$(suite)/%.result))
 
 # $(call coverage_binary,SUITE,TEST)
-coverage_binary = $(COVERAGE_OUT)/build/$(1)$(if $(filter $(2),$(COVERAGE_FULL_$(1))),_full)/V$(COVERAGE_TOP_$(1))
+coverage_binary = $(COVERAGE_OUT)/build/$(1)$(if $(filter $(2),$(COVERAGE_OWN_$(1))),_$(2),$(if $(filter $(2),$(COVERAGE_FULL_$(1))),_full))/V$(COVERAGE_TOP_$(1))
 
 .PHONY: coverage coverage-runs
 
 coverage:
-	@test -z "$(COVERAGE_UNMATCHED)" || { echo "coverage: no build for $(COVERAGE_UNMATCHED)"; exit 1; }
 	$(if $(FRAME_FILES),@$(MAKE) --no-print-directory $(FRAME_FILES))
 	@$(MAKE) --no-print-directory -k -j$(COVERAGE_JOBS) coverage-runs; \
 	status=0; \
@@ -81,6 +85,7 @@ $(if $(COVERAGE_FULL_$(1)),$(call coverage_build,$(1)_full,$(COVERAGE_TOP_$(1)),
 endef
 
 $(foreach suite,$(COVERAGE_SUITES),$(eval $(call coverage_builds,$(suite))))
+$(foreach suite,$(COVERAGE_SUITES),$(foreach test,$(COVERAGE_OWN_$(suite)),$(eval $(call coverage_build,$(suite)_$(test),$(COVERAGE_TOP_$(suite)),$(call coverage_words,$(suite),$(test)) $(COVERAGE_SOURCES_$(suite))))))
 
 # RUNS
 # The binary ignores the parameter words of the list. A test whose build failed does not run.
