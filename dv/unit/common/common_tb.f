@@ -1,3 +1,4 @@
+rtl/pkg/cal_pkg.sv
 -f rtl/common/common.f
 -f dv/models/models.f
 -f dv/checkers/common.f
