@@ -1,24 +1,29 @@
 # FORMAL
-# Each task of a proof file runs in its own folder under build/formal. The summary fails the
+# Each task of a proof file runs in its own folder under build/formal/<task>, beside the status
+# database that sby keeps for it. The summary fails the
 # target when a task fails, stays undecided, runs out of time or does not run at all.
 
 SBY ?= sby
 PYTHON ?= python3
 FORMAL_OUT := $(or $(BUILD),build)/formal
 FORMAL_SBY := dv/formal/cal_formal.sby
-FORMAL_PREFIX := $(FORMAL_OUT)/cal_formal
+FORMAL_PREFIX := $(FORMAL_OUT)/{task}/cal_formal
 FORMAL_TASKS := order progress atomic commit ops fifo content
 FORMAL_MANUAL := reach
 FORMAL_JOBS ?= $(shell nproc)
 
 # Editor buffer bounds, from a proof file of their own
 EDITOR_SBY := dv/formal/cal_editor_formal.sby
-EDITOR_PREFIX := $(FORMAL_OUT)/cal_editor_formal
+EDITOR_PREFIX := $(FORMAL_OUT)/{task}/cal_editor_formal
 EDITOR_TASKS := punt events reach
 
 # Resolver transaction rules and protection select, from a third proof file
 NHR_SBY := dv/formal/cal_nhr_formal.sby
-NHR_PREFIX := $(FORMAL_OUT)/cal_nhr_formal
+NHR_PREFIX := $(FORMAL_OUT)/{task}/cal_nhr_formal
+
+# $(call formal_prefix,PREFIX,TASK) is the prefix sby takes for one task. Tasks of one proof file
+# that start together must not share sby's status database, which breaks with a disk I/O error.
+formal_prefix = $(subst {task},$(2),$(1))
 NHR_TASKS := nhr_drain nhr_bound nhr_prot nhr_atomic
 NHR_MANUAL := nhr_reach
 
@@ -33,51 +38,52 @@ FORMAL_RUNS := engine-order engine-atomic engine-content engine-commit nhr-nhr_a
 .PHONY: $(addprefix formal-,$(FORMAL_TASKS) $(FORMAL_MANUAL) $(NHR_TASKS) $(NHR_MANUAL))
 
 formal:
-	@rm -rf $(addprefix $(FORMAL_PREFIX)_,$(FORMAL_TASKS)) \
-	  $(addprefix $(EDITOR_PREFIX)_,$(EDITOR_TASKS)) $(addprefix $(NHR_PREFIX)_,$(NHR_TASKS))
+	@rm -rf $(addprefix $(FORMAL_OUT)/,$(FORMAL_TASKS) $(EDITOR_TASKS) $(NHR_TASKS))
 	@mkdir -p $(FORMAL_OUT)
 	@$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) formal-runs || true
 	@status=0; \
-	$(PYTHON) dv/formal/formal_summary.py --prefix $(FORMAL_PREFIX) $(FORMAL_TASKS) || status=1; \
-	$(PYTHON) dv/formal/formal_summary.py --prefix $(EDITOR_PREFIX) $(EDITOR_TASKS) || status=1; \
-	$(PYTHON) dv/formal/formal_summary.py --prefix $(NHR_PREFIX) $(NHR_TASKS) || status=1; \
+	$(PYTHON) dv/formal/formal_summary.py --prefix '$(FORMAL_PREFIX)' $(FORMAL_TASKS) || status=1; \
+	$(PYTHON) dv/formal/formal_summary.py --prefix '$(EDITOR_PREFIX)' $(EDITOR_TASKS) || status=1; \
+	$(PYTHON) dv/formal/formal_summary.py --prefix '$(NHR_PREFIX)' $(NHR_TASKS) || status=1; \
 	exit $$status
 
 formal-runs: $(addprefix formal-run-,$(FORMAL_RUNS))
 
 $(addprefix formal-run-engine-,$(FORMAL_TASKS)): formal-run-engine-%:
-	@$(SBY) -f --prefix $(FORMAL_PREFIX) $(FORMAL_SBY) $* >$(FORMAL_OUT)/sby-$*.log 2>&1 || true
+	@mkdir -p $(FORMAL_OUT)/$*
+	@$(SBY) -f --prefix $(call formal_prefix,$(FORMAL_PREFIX),$*) $(FORMAL_SBY) $* >$(FORMAL_OUT)/sby-$*.log 2>&1 || true
 
 $(addprefix formal-run-editor-,$(EDITOR_TASKS)): formal-run-editor-%:
-	@$(SBY) -f --prefix $(EDITOR_PREFIX) $(EDITOR_SBY) $* >$(FORMAL_OUT)/sby-editor-$*.log 2>&1 || true
+	@mkdir -p $(FORMAL_OUT)/$*
+	@$(SBY) -f --prefix $(call formal_prefix,$(EDITOR_PREFIX),$*) $(EDITOR_SBY) $* >$(FORMAL_OUT)/sby-editor-$*.log 2>&1 || true
 
 $(addprefix formal-run-nhr-,$(NHR_TASKS)): formal-run-nhr-%:
-	@$(SBY) -f --prefix $(NHR_PREFIX) $(NHR_SBY) $* >$(FORMAL_OUT)/sby-$*.log 2>&1 || true
+	@mkdir -p $(FORMAL_OUT)/$*
+	@$(SBY) -f --prefix $(call formal_prefix,$(NHR_PREFIX),$*) $(NHR_SBY) $* >$(FORMAL_OUT)/sby-$*.log 2>&1 || true
 
 # One task alone, for debugging, or a task outside CI
 $(addprefix formal-,$(FORMAL_TASKS) $(FORMAL_MANUAL)): formal-%:
-	@rm -rf $(FORMAL_PREFIX)_$*
-	@mkdir -p $(FORMAL_OUT)
-	@$(SBY) -f --prefix $(FORMAL_PREFIX) $(FORMAL_SBY) $* >$(FORMAL_OUT)/sby-$*.log 2>&1 || true
-	@$(PYTHON) dv/formal/formal_summary.py --prefix $(FORMAL_PREFIX) $*
+	@rm -rf $(FORMAL_OUT)/$*
+	@mkdir -p $(FORMAL_OUT)/$*
+	@$(SBY) -f --prefix $(call formal_prefix,$(FORMAL_PREFIX),$*) $(FORMAL_SBY) $* >$(FORMAL_OUT)/sby-$*.log 2>&1 || true
+	@$(PYTHON) dv/formal/formal_summary.py --prefix '$(FORMAL_PREFIX)' $*
 
 $(addprefix formal-,$(NHR_TASKS) $(NHR_MANUAL)): formal-%:
-	@rm -rf $(NHR_PREFIX)_$*
-	@mkdir -p $(FORMAL_OUT)
-	@$(SBY) -f --prefix $(NHR_PREFIX) $(NHR_SBY) $* >$(FORMAL_OUT)/sby-$*.log 2>&1 || true
-	@$(PYTHON) dv/formal/formal_summary.py --prefix $(NHR_PREFIX) $*
+	@rm -rf $(FORMAL_OUT)/$*
+	@mkdir -p $(FORMAL_OUT)/$*
+	@$(SBY) -f --prefix $(call formal_prefix,$(NHR_PREFIX),$*) $(NHR_SBY) $* >$(FORMAL_OUT)/sby-$*.log 2>&1 || true
+	@$(PYTHON) dv/formal/formal_summary.py --prefix '$(NHR_PREFIX)' $*
 
 # Editor buffer bounds alone
 .PHONY: formal-editor
 formal-editor:
-	@rm -rf $(addprefix $(EDITOR_PREFIX)_,$(EDITOR_TASKS)) && mkdir -p $(FORMAL_OUT)
-	@$(SBY) -f -j $(FORMAL_JOBS) --prefix $(EDITOR_PREFIX) $(EDITOR_SBY) \
-	  $(EDITOR_TASKS) >$(FORMAL_OUT)/sby-editor.log 2>&1 || true
-	@$(PYTHON) dv/formal/formal_summary.py --prefix $(EDITOR_PREFIX) $(EDITOR_TASKS)
+	@rm -rf $(addprefix $(FORMAL_OUT)/,$(EDITOR_TASKS)) && mkdir -p $(FORMAL_OUT)
+	@$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(addprefix formal-run-editor-,$(EDITOR_TASKS)) || true
+	@$(PYTHON) dv/formal/formal_summary.py --prefix '$(EDITOR_PREFIX)' $(EDITOR_TASKS)
 
 # Resolver proofs alone
 .PHONY: formal-nhr
 formal-nhr:
-	@rm -rf $(addprefix $(NHR_PREFIX)_,$(NHR_TASKS)) && mkdir -p $(FORMAL_OUT)
+	@rm -rf $(addprefix $(FORMAL_OUT)/,$(NHR_TASKS)) && mkdir -p $(FORMAL_OUT)
 	@$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(addprefix formal-run-nhr-,$(NHR_TASKS)) || true
-	@$(PYTHON) dv/formal/formal_summary.py --prefix $(NHR_PREFIX) $(NHR_TASKS)
+	@$(PYTHON) dv/formal/formal_summary.py --prefix '$(NHR_PREFIX)' $(NHR_TASKS)

@@ -29,12 +29,12 @@ def task_row(folder, task):
 
 def main():
     parser = argparse.ArgumentParser(description="Print the outcome of each proof task, and fail unless all passed.")
-    parser.add_argument("--prefix", required=True, help="work folder prefix given to sby")
+    parser.add_argument("--prefix", required=True, help="work folder prefix given to sby, {task} for the task's name")
     parser.add_argument("tasks", nargs="+")
     args = parser.parse_args()
 
     rows = [("task", "result", "kind", "engine", "seconds")]
-    rows += [task_row(f"{args.prefix}_{task}", task) for task in args.tasks]
+    rows += [task_row(args.prefix.replace("{task}", task) + f"_{task}", task) for task in args.tasks]
     widths = [max(len(row[column]) for row in rows) for column in range(5)]
     for row in rows:
         print("  ".join(value.ljust(width) for value, width in zip(row, widths)).rstrip())
