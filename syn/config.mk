@@ -30,10 +30,11 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # HOLD REPAIR
-# Hold is repaired after the clock tree and after global routing with 30 ps
-# in hand, because detailed routing took up to 19 ps of hold slack from
-# paths into the macros and to the ports when repair stopped at zero.
-export HOLD_SLACK_MARGIN = 30
+# Hold is repaired after the clock tree and after global routing with 60 ps
+# in hand, because detailed routing takes hold slack from paths into the
+# macros and to the punt port: 19 ps when repair stopped at zero, and up to
+# 57 ps with 30 ps in hand.
+export HOLD_SLACK_MARGIN = 60
 
 # FLOORPLAN
 export CORE_UTILIZATION ?= 40
