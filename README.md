@@ -152,20 +152,22 @@ customer's. Throughput counts each frame's bus length plus 20 bytes of preamble 
 | slot writes under 400 Gb/s of 64-byte frames, transactions of 256, 4 and 1 entries | at least 10 M/s | 69.1, 56.8 and 32.0 M/s | `update-rate` |
 | commit effective after reaching the FIFO head with the previous transaction retired | at most 64 cycles | at most 11 cycles over 200 commits | `commit-latency` |
 | clear sweep after reset | `ILM_ENTRIES`/8 cycles | 512 cycles at 4,096 entries, 8,192 at 65,536 | `test` (`txn_sweep_length`) |
-| synthesis at 533 MHz (1,876 ps), ASAP7 slow corner, 65,536 entries | met | estimated slack +9 ps, 238,484 cells, 544 macros | `synth` |
-| the same at 4,096 entries | met | estimated slack +46 ps, 225,249 cells, 175 macros | `synth` |
-| layout of the whole block at 4,096 entries, setup and hold at WC and BC after detailed routing | no negative slack | WC setup +72 ps, hold +30 ps; BC setup +465 ps, hold +6 ps; 435,955 standard cells, 175 macros, die 455,846 um2 | `pnr` |
+| synthesis at 533 MHz (1,876 ps), ASAP7 slow corner, 65,536 entries | met | estimated slack +15 ps, 238,855 cells, 544 macros | `synth` |
+| the same at 4,096 entries | met | estimated slack +48 ps, 225,640 cells, 175 macros | `synth` |
+| layout of the whole block at 4,096 entries, setup and hold at WC and BC after detailed routing | no negative slack | not met: WC setup +49.6 ps, hold +63.4 ps; BC setup +430.9 ps, hold -18.6 ps at three punt port outputs; 504,472 standard cells, 175 macros, die 456,063 um2 | `pnr` |
 | layout routing, whole block | every net routed, no router DRC violation | met: 0 open nets, 0 DRC violations | `pnr` |
 | layout routing, data buffer alone (`cal_dbuf`, 64 macros) | every net routed, no router DRC violation | met: 0 open nets, 0 DRC violations (hold missed, see known issues) | `pnr-units` (`pnr-unit-cal_dbuf`) |
 
 The update rate and the commit latency are measured at the ports. The rate is limited by the
 testbench's one-at-a-time register writes, so it is a lower bound, and the commit figure includes a
 register read, so it is an upper bound. The synthesis slack is the tool's estimate after buffering.
-The layout slacks are those of the flow's final reports, after detailed routing. The first layout
-with the new storage also routed with no open net and no DRC violation, but detailed routing took
-up to 19 ps of hold slack that repair had left at zero (BC -19.14 ps at a punt output port, WC
--4.55 ps at the `rst` input). `syn/config.mk` now repairs hold with 30 ps in hand, and the second
-layout, in the table, took 2,503 s on 4 threads.
+The layout slacks are those of the flow's final reports, after detailed routing. Every layout with
+the two-bank storage routed with no open net and no DRC violation, and hold is what detailed routing
+moves. Before the shared units were split out of the engine, the layout met every corner with 30 ps
+of hold margin (WC setup +72 ps, hold +30 ps; BC setup +465 ps, hold +6 ps). On this tree the same
+margin left BC hold at -27.1 ps, and 60 ps of margin, now in `syn/config.mk`, leaves -18.6 ps, in
+about 16 minutes on 6 threads. Both misses are on paths from the punt queue's output register to
+`punt_data` (see known issues).
 
 Verification results, also on this tree:
 
@@ -174,8 +176,8 @@ Verification results, also on this tree:
 | lint (Verilator `-Wall`, slang) at both sizes, register header | clean | `lint` |
 | synthesis lint | no latch, loop, undriven or multiply driven net | `elab` |
 | reference model checks, unit and top-level tests | all 95 pass | `test` |
-| line and branch coverage of `rtl/` in Verilator | 98.1 % of line points (1,042 of 1,062), 98.3 % of branch points (1,187 of 1,208), 8 exclusions with reasons, every cover point reached | `coverage` |
-| mutants (30 drawn and 1 targeted deliberate test bug, in copies) | 31 of 31 killed | `mutants` |
+| line and branch coverage of `rtl/` in Verilator, over the engine's tests | 98.2 % of line points (1,020 of 1,039), 98.0 % of branch points (1,190 of 1,214), 8 exclusions with reasons, every cover point reached | `coverage` |
+| mutants (30 drawn and 1 targeted deliberate test bug, in copies; M19 left the table when its line moved into a shared module, and M32 was drawn) | 31 of 31 killed | `mutants` |
 | proofs at 16 entries, with reset in any cycle and refused pushes | full proofs of result order, progress, commit atomicity, defined operations, command FIFO order with the refusal rule, and committed content; `commit` bounded to depth 21 | `formal` |
 | editor punt buffer (8 segments) and event queue (8 events) | never exceeded, checked from reset to depth 11; a full punt buffer is reached | `formal` |
 | Murphi models of the transaction protocol | no error found (3,217,076 and 83,993 states) | `model` |
@@ -185,10 +187,9 @@ Verification results, also on this tree:
 | synthesized netlist against the RTL | equivalent (exit 0), 175 macros compared at their pins | `equiv-synth` |
 | routed netlist that `make pnr` writes, against the RTL | equivalent (exit 0), 175 macros compared at their pins, tap cells left out | `equiv` |
 
-Every row above was measured again after the move to two-bank storage, except these, which were
-last run on the tree before it: `model` (the Murphi models follow the protocol, not the RTL),
-`random-long`, and of `mutants` every row but M04 and M28. Those two, whose file or
-RAM changed, are killed again (`make mutants MUTANT_IDS="M04 M28"`).
+Every row above was measured on this tree, after the move to two-bank storage and the split of the
+shared units, except `random-long`, which was last run before both. The netlists of `gate-sim`,
+`gate-reset`, `equiv-synth` and `equiv` are those of this tree's `synth` and `pnr` runs.
 
 ## Next-hop resolver
 
@@ -304,13 +305,19 @@ gives it. The sweep figures include the register reads that observe it.
 
 Of the engine:
 
-- In the one run of `make coverage formal` on this tree, at a machine load average of 15 to 20, the
-  editor's `punt` bound ran past its 600 s limit and failed. Run again alone (`make formal-editor`)
-  it passed in 554 s, so at such loads it sits close to the limit. The editor is not changed here.
+- `make pnr` misses hold at the BC corner by 18.6 ps on this tree, on three paths from the punt
+  queue's output register to `punt_data` outputs, whose port delays follow the clock tree through a
+  virtual clock. Routing closes (no open net, no DRC violation) and every other corner is met. Two
+  layouts were made on this tree, with 30 ps and 60 ps of hold margin (-27.1 ps and -18.6 ps). The
+  same flow met every corner before the shared units were split out of the engine, so the miss is
+  one of placement and hold repair on a changed netlist, not of routing. Hold repair aimed at the
+  port paths, or the punt output register placed near its ports, is the likely fix.
+- At a machine load average of 15 to 20 the editor's `punt` bound runs close to its 600 s limit. In
+  one such run it ran past the limit and failed, alone it passed in 554 s, and in the last `.ci/run`
+  it passed in 328 s. The editor is not changed here.
 - Laid out alone, the data buffer routes clean but misses hold (BC -110 ps, WC -2.85 ps at its
   own read-data ports), because hold repair stopped at its limit of 9,428 buffers. The unit run was
-  made before the hold margin was set, and of `make pnr-units` only `pnr-unit-cal_dbuf` was run. The
-  whole block meets hold.
+  made before the hold margin was set, and of `make pnr-units` only `pnr-unit-cal_dbuf` was run.
 - The command-level commit rule (a frame reads the content committed before its number) is joined
   from three full proofs (`fifo`, `content`, `atomic`) by an argument in
   [dv/formal/README.rst](dv/formal/README.rst), not by one proof. The direct `commit` task is bounded
