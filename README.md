@@ -284,8 +284,8 @@ two pushed labels), as the engine's figure does.
 | event effective at the select stage | at most 4 cycles, 2 by the specification | from t + 2 over 80 events | `nhr-event-latency` |
 | hash balance, 65,536 flows, groups of 2, 4, 8 and 16 paths with equal bucket counts, and 3 to 15 paths at k = 12 | every path within 10 % of the mean | worst 7.5 % (16 paths), at most 4.4 % at k = 12 | `nhr-hash-balance` |
 | clear sweep after reset | max(`NH_ENTRIES`/8, `BUCKETS`, `PATHS`) cycles | 4,104 cycles from `CMD_STATUS` reads for 4,096, 8,200 for 8,192 | `test` (`sweep_length`, `sweep_length_wide`) |
-| synthesis at 533 MHz (1,876 ps), ASAP7 slow corner, 16,384/16,384/4,096 | met | estimated slack +46 ps, 198,138 cells, 125 macros | `synth-nhr` |
-| the same at 4,096/4,096/2,048 | met | estimated slack +16 ps, 194,522 cells, 85 macros | `synth-nhr` |
+| synthesis at 533 MHz (1,876 ps), ASAP7 slow corner, 16,384/16,384/4,096 | met | estimated slack +68 ps, 198,299 cells, 125 macros | `synth-nhr` |
+| the same at 4,096/4,096/2,048 | met | estimated slack +30 ps, 195,339 cells, 85 macros | `synth-nhr` |
 
 The update rate is limited by the testbench's one-at-a-time register writes, so it is a lower bound,
 and the commit figure includes a register read, so it is an upper bound. The event figure is read at
@@ -355,9 +355,9 @@ Of the resolver:
 - The boundary bound proof assumes that every frame completes its path read within 144 cycles of
   being numbered. That figure comes from the latency table and the in-flight limit by argument, not
   from a proof. A bound checker asserts it, and the 200-cycle bound, in every resolver test.
-- The synthesis margin is small at the layout size (+16 ps estimated after buffering, -248 ps before
-  it, `synth-nhr`). The worst paths run from the data FIFO's bank logic and the output's element
-  buffer into the output register.
+- The synthesis margin is small at the layout size (+30 ps estimated after buffering, -184 ps before
+  it, `synth-nhr`). The worst paths run from the merge's pipe pointer through the output's element
+  walk into its element buffer.
 - `CMD_STATUS` level can exceed the FIFO depth by up to 15, because the write queues report landing
   only as a whole and a write counts until both queues have drained. The specification states it.
 - The `planted` test switches off the checkers bound into the design once it plants values that no
