@@ -68,8 +68,8 @@ R2-1   A refused STAGE left its transaction open, so a COMMIT  serious   Every r
 R2-2   Short frames after four jumbo frames overflowed a       serious   Data buffer 256 beats, 512 frames in flight, key FIFOs  edit_burst, make latency
        128-beat data buffer and 16-key FIFOs at 400 Gb/s with            of 32 and result FIFOs of 256, stated in the
        the output ready.                                                 specification.
-R2-3   The plan did not say whether frames carry the FCS, so   minor     Frames on every bus exclude the FCS. The receive MAC    the specification
-       a rewritten frame could leave with a stale one.                   strips it and the egress MAC generates it.
+R2-3   The plan did not say whether frames carry the FCS, so   minor     Frames on every bus exclude the FCS. The receive MAC    no test, a rule of the
+       a rewritten frame could leave with a stale one.                   strips it and the egress MAC generates it.              specification
 R2-4   A missing end could resolve three frames in one cycle,  serious   Descriptors queue in the ingress and leave at most two  seg3_abort, ingress_seed1
        two of them for the same pipe, and lose a key.                    a cycle in order, one per pipe.
 R2-5   A frame pausing after its first segment held its        serious   The number, epoch and base are bound when the           pause_commit
@@ -81,8 +81,9 @@ R2-6   A BLOCK after a STAGE moved the staged entry to         serious   A BLOCK
 
 The Murphi models of the transaction protocol (``make model``) were broken on purpose to show that
 each of their checks can fail. Every counterexample found that way is a directed test of the update
-engine's unit testbench, and all but one (a refused push into an empty FIFO, which the ports cannot
-produce) are also top-level tests, ``txn_ce1`` to ``txn_ce8`` and ``txn_push_full``.
+engine's unit testbench (``update_murphi``), and all but one (a refused push into an empty FIFO,
+which the ports cannot produce) are also top-level tests: ``txn_ce1`` to ``txn_ce5``, ``txn_ce7``,
+``txn_ce8`` and ``txn_push_full``, which replays the sixth.
 
 Next-hop resolver
 -----------------
@@ -111,7 +112,7 @@ NR-3   A legal beat ends three frames (a straddling frame, a   serious   Countin
        one or STICKY names a later cause.
 NR-4   The engine's refusal of keys below 16 made next hops    serious   No reserved next hops. A STAGE is refused and poisons   nh_low, refusals, planted
        0 to 15 unusable, and a misaligned or oversized group             the transaction for an undefined slot, a misaligned
-       or a path index past the table read another group's              base, k above 12, a group past the table or a path
+       or a path index past the table read another group's               base, k above 12, a group past the table or a path
        buckets or a wrapped path and was forwarded.                      index out of range. Out-of-range plain writes are
                                                                          refused with a flag. The pipe drops any out-of-range
                                                                          value it reads with a named cause.
@@ -123,7 +124,7 @@ NR-5   A frame reads bucket 3 (path 13), software rewrites     serious   Every c
 NR-6   The memory table left out the update engine's shadow    minor     The shadow is in the memory table and the sweep.        sweep_length, nhr_update_sweep
        of the control words, which the sweep must clear.
 NR-7   Equal bucket counts exist only for 2, 4, 8 and 16       minor     Other path counts use k = 12 with bucket counts         make nhr-hash-balance
-       paths, so the balance target could not be set up                 differing by at most one, against the same 10 % limit.
+       paths, so the balance target could not be set up                  differing by at most one, against the same 10 % limit.
        for other group sizes.
 NR-8   A contract abort found after the frame's last segment   minor     The output holds the last segment of an open frame      contract,
        had left would leave a frame without an end on the                until the next segment or the abort arrives.            nhr_ingress_contract
@@ -164,7 +165,7 @@ SR-3   The holding register's flag has no reset, so a stale    minor     None. T
                                                                          clear from the second cycle of any reset. A write
                                                                          meeting the held bank waits in turn, and no entry is
                                                                          live before its first write.
-SR-4   Each parity bank is 128 words deep (32 in the           minor     Not changed here. The layout routes clean with these    make synth, make pnr
-       resolver) on 256-word macros, so half of every macro              macros, and a smaller macro needs another layout run.
-       is unused.                                                        Listed in the known issues.
+SR-4   Each parity bank is 128 words deep (32 in the           minor     Not changed here. The engine's layout routes clean      make synth, make pnr
+       resolver) on 256-word macros, so half of every macro              with these macros, and a smaller macro needs another
+       is unused.                                                        layout run. Listed in the known issues.
 =====  ======================================================  ========  ======================================================  ============================

@@ -1,7 +1,7 @@
 Verification plan
 =================
 
-We verify the block against ``doc/interface.rst`` with one transaction-level reference model in C
+We verify the engine against ``doc/interface.rst`` with one transaction-level reference model in C
 (``dv/ref``), written from the specification without the RTL and called over DPI from a
 SystemVerilog testbench of classes (``dv/tb``). Scapy crafts the frame sets, and tshark decodes the
 output label stacks as a second, independent check of every test that writes its output frames. The
@@ -99,32 +99,44 @@ Cover points
 Other checks
 ------------
 
-- ``make coverage`` measures line and branch coverage of ``rtl/`` in Verilator over every test, with
-  each exclusion and its reason in ``dv/coverage/exclusions.txt``. Each test runs under the test
-  runner on a coverage build of its testbench, with a second build for the tests that set 65,536
-  entries. The figures are the coverage tool's own summary of the points left after the exclusions.
-  An exclusion that matches no point, or whose point is hit, fails the target. A point counts once for each instance
-  path and build, so the full-size build and the unit testbenches count apart from the top level,
-  and case items count as lines.
-- ``make formal`` runs the SymbiYosys proofs at 16 entries, with reset in any cycle and refused
-  pushes (``dv/formal/README.rst``). Result order, progress, commit atomicity, defined operations,
-  command FIFO order with the refusal rule and the committed content of the update engine are full
-  proofs. Command FIFO order, committed content and commit atomicity together give the command-level
-  commit rule by an argument written in that README, not by one proof. The editor's punt buffer and event queue bounds are checked from reset
-  to depth 11.
-- ``make mutants`` plants each row of ``dv/mutants/mutants.tsv`` (deliberate test bugs) in a copy of
-  the tree and runs its catching test. ``make mutants-draw`` fills each half of that table (control
-  and datapath) up to 15 rows, drawing with shuf fed from ``dv/mutants/seed.txt``, so on this tree
-  it adds nothing and leaves every row as it is. It also runs ``dv/mutants/targeted.tsv``, whose row T01
-  latches the commit boundary in the cycle of the tag flip. ``txn_boundary_exact`` kills it through
-  the scoreboard (``make mutants MUTANT_IDS=T01``), and ``txn_boundary_sweep`` kills it too.
-- ``make model`` runs the two Murphi models of the transaction protocol. They were broken on purpose
-  to show that each check can fail, and each counterexample is a test (``txn_ce1`` to ``txn_ce8``).
+CI runs ``make lint test elab`` and then ``make coverage formal mutants`` (``.ci/run``). The model
+checks, the long measurements, ``random-long`` and every netlist check below run outside CI.
+
+- ``make coverage`` measures line and branch coverage of ``rtl/`` in Verilator over the engine's
+  top-level and unit test lists, with each exclusion and its reason in
+  ``dv/coverage/exclusions.txt``. Each test runs under the test runner on a coverage build of its
+  testbench, with a second build for the tests that set 65,536 entries and a build of its own for a
+  test whose line sets other parameters. The figures are the coverage tool's own summary of the
+  points left after the exclusions. An exclusion that matches no point, or whose point is hit, fails
+  the target. A point counts once for each instance path and build, so the full-size build and the
+  unit testbenches count apart from the top level, and case items count as lines. The resolver's
+  tests do not run in it (see `Next-hop resolver`_).
+- ``make formal`` runs the SymbiYosys proofs of the engine and of the resolver at 16 entries, with
+  reset in any cycle and refused pushes (``dv/formal/README.rst``). For the engine, result order,
+  progress, commit atomicity, defined operations, command FIFO order with the refusal rule and the
+  committed content of the update engine are full proofs. Command FIFO order, committed content and
+  commit atomicity together give the command-level commit rule by an argument written in that
+  README, not by one proof, and the direct ``commit`` task is bounded to depth 21. The editor's punt
+  buffer and event queue bounds are checked from reset to depth 11, and a cover task of the same
+  depth must reach a full punt buffer. The engine's ``reach`` task runs by hand only
+  (``make formal-reach``).
+- ``make mutants`` plants each row of ``dv/mutants/mutants.tsv`` and of ``dv/mutants/targeted.tsv``
+  (deliberate test bugs) in a copy of the tree and runs its catching test. The drawn table holds 30
+  rows of the engine's units. ``make mutants-draw`` fills each half of that table (control and
+  datapath) up to 15 rows, drawing with shuf fed from ``dv/mutants/seed.txt``. On this tree the
+  engine's draw adds nothing and leaves every row as it is. The targeted row T01 latches the commit boundary in
+  the cycle of the tag flip. ``txn_boundary_exact`` kills it through the scoreboard
+  (``make mutants MUTANT_IDS=T01``), and ``txn_boundary_sweep`` kills it too.
+- ``make model`` runs the two Murphi models of the transaction protocol and the resolver's model of
+  the drain rule. The transaction models were broken on purpose to show that each check can fail,
+  and each counterexample is a test of the update engine's unit testbench (``update_murphi``). All
+  but one are also top-level tests: ``txn_ce1`` to ``txn_ce5``, ``txn_ce7``, ``txn_ce8`` and
+  ``txn_push_full``, which replays the sixth.
 
 Netlist checks
 --------------
 
-These run outside CI, before a release.
+These run outside CI, before a release, and cover the engine only.
 
 - ``make gate-sim`` runs ``commit_traffic`` on the synthesized netlist at 4,096 entries, from unknown
   values in four states, against the reference model. The bound checkers look into the RTL's
@@ -137,44 +149,10 @@ These run outside CI, before a release.
 - ``make equiv`` proves the routed netlist equal to the RTL at 4,096 entries, with the macros compared
   at their pins, and ``make equiv-synth`` does the same for the synthesized netlist. Only a verdict of
   equivalence with exit 0 passes.
-- ``make pnr`` lays out the whole block at 4,096 entries and passes only with every net routed, no
+- ``make pnr`` lays out the whole engine at 4,096 entries and passes only with every net routed, no
   router DRC violation and no negative setup or hold slack at the WC and BC corners.
   ``syn/pnr_report.py`` reads the flow's reports and fails on a missing report or an unparsed line.
 
-group                       tests
-==========================  ====================================================================
-forwarding and hash         ``basic``, ``nh_low``, ``frame_file_mix``, ``window``, ``three_ends``
-transactions                ``refusals``, ``limit_abort``, ``commit_beat``, ``stage_read``,
-                            ``group_change``, ``commit_held``
-plain writes and reuse      ``inplace_light``, ``inplace_traffic``, ``planted`` (out-of-range values
-                            written into both replicas through a backdoor of the macro models)
-protection                  ``up_behind_retire``, ``event_command``, ``four_events``,
-                            ``reset_down``, ``event_latency``, ``flag_clear_event``
-registers and errors        ``irq``, ``config_hash``, ``mac_error``, ``counters``
-contract and reset          ``contract``, ``reset_traffic``, ``first_cycle``, ``sweep_length``,
-                            ``sweep_length_wide``
-random mix                  ``random_1`` to ``random_4``
-engine and resolver         ``chain``, the engine's ``cal_top`` feeding ``cal_nhr_top`` port for
-                            port, each checked by its own model
-==========================  ====================================================================
-
-The measurements of the resolver's targets run under ``make nhr-throughput``, ``nhr-latency``,
-``nhr-update-rate``, ``nhr-commit-latency``, ``nhr-event-latency`` and ``nhr-hash-balance``
-(``make nhr-measure`` runs them all), outside ``make test``.
-
-``make model`` also runs the Murphi model of the resolver's drain rule (``dv/model/cal_nhr_drain.m``).
-It holds one next hop, two bucket arrays of one bucket each, two paths and two pipes, each with its
-own replica, a write queue of two and two frames in flight, and six frames a run. Frames read the NH
-entry, the bucket and the path in separate steps, and writes land in any order with those reads.
-Three scripts run against it: a make-before-break group change followed by reuse of the old array, an
-in-place repair followed by reuse behind an empty commit, and both. It checks that every frame reads
-the content its number entitles it to, that the replicas agree once their queues drain, and that no
-script step deadlocks. It leaves out the retire pass overlapping the next transaction, aborts,
-refusals, the 256-entry limit, the reserved write slot, protection and the clear sweep. Its three
-broken variants (the boundary taken at the NH read, an empty commit retiring at once, and a commit
-that does not wait for earlier plain writes) each fail with a frame reading content it is not entitled
-to, and the design review table names the tests that cover them.
-=======
 Checks that cannot run
 ----------------------
 
@@ -202,7 +180,7 @@ failures below. The probes are not part of CI.
      - exit 1 each, naming the file and line
    * - ``make coverage``
      - Verilator replaced by ``false``
-     - every build fails, 89 tests have no result, exit 2
+     - every build fails, 95 tests have no result, exit 2
    * - ``dv/mutants/draw.py``
      - seed file missing
      - exit 1
@@ -270,9 +248,56 @@ of classes (``dv/nhr/tb``) that reuses the engine's clock, reset and AXI interfa
   two-state state drawn from its seed.
 
 Unit testbenches exist for the ingress and output, the hash, the lookup with the protection state,
-the update engine and the register block (``dv/nhr/unit``), each with its own expectations written
-from the specification. The hash testbench compares every key and CRC with an independent
-implementation of the specification's recurrence, and the model's own directed checks
+the update engine and the register block (``dv/nhr/unit``). The hash testbench compares every key and
+CRC with an independent implementation of the specification's recurrence. The others check against
+expectations written from the specification, except the update engine's, whose model was written
+alongside the RTL and so is not independent of it. The model's own directed checks
 (``dv/nhr/ref/test_nhr_ref.c``) run first under ``make test``.
 
-==========================  =============================================================
+==========================  ====================================================================
+group                       tests
+==========================  ====================================================================
+forwarding and hash         ``basic``, ``nh_low``, ``frame_file_mix``, ``window``, ``three_ends``
+transactions                ``refusals``, ``limit_abort``, ``commit_beat``, ``stage_read``,
+                            ``group_change``, ``commit_held``
+plain writes and reuse      ``inplace_light``, ``inplace_traffic``, ``planted`` (out-of-range values
+                            written into both replicas through a backdoor of the macro models)
+protection                  ``up_behind_retire``, ``event_command``, ``four_events``,
+                            ``reset_down``, ``event_latency``, ``flag_clear_event``
+registers and errors        ``irq``, ``config_hash``, ``mac_error``, ``counters``, ``regs_map``
+contract and reset          ``contract``, ``reset_traffic``, ``first_cycle``, ``sweep_length``,
+                            ``sweep_length_wide``
+random mix                  ``random_1`` to ``random_4``
+engine and resolver         ``chain``, the engine's ``cal_top`` feeding ``cal_nhr_top`` port for
+                            port, each checked by its own model
+==========================  ====================================================================
+
+The measurements of the resolver's targets run under ``make nhr-throughput``, ``nhr-latency``,
+``nhr-update-rate``, ``nhr-commit-latency``, ``nhr-event-latency`` and ``nhr-hash-balance``
+(``make nhr-measure`` runs them all), outside CI.
+
+``make model`` also runs the Murphi model of the resolver's drain rule (``dv/model/cal_nhr_drain.m``).
+It holds one next hop, two bucket arrays of one bucket each, two paths and two pipes, each with its
+own replica, a write queue of two and two frames in flight, and six frames a run. Frames read the NH
+entry, the bucket and the path in separate steps, and writes land in any order with those reads.
+Three scripts run against it: a make-before-break group change followed by reuse of the old array, an
+in-place repair followed by reuse behind an empty commit, and both. It checks that every frame reads
+the content its number entitles it to, that the replicas agree once their queues drain, and that no
+script step deadlocks. It leaves out the retire pass overlapping the next transaction, aborts,
+refusals, the 256-entry limit, the reserved write slot, protection and the clear sweep. Its three
+broken variants (the boundary taken at the NH read, an empty commit retiring at once, and a commit
+that does not wait for earlier plain writes) each fail with a frame reading content it is not entitled
+to, and the design review table names the tests that cover them.
+
+``make formal`` runs the resolver's proofs from ``dv/formal/cal_nhr_formal.sby`` at 16 next hops.
+The drain rule, the boundary passing within its bound and the protection select are full proofs by
+k-induction. The bound proof assumes that every frame completes its path read within 144 cycles of
+being numbered, and a bound checker asserts that figure in every resolver test. Commit atomicity
+and order on the shared transaction core are bounded to depth 28, which reaches a commit of the
+watched entry and reads on both sides of its boundary. The ``nhr_reach`` cover task runs by hand
+only (``make formal-nhr_reach``).
+
+On this tree the resolver's testbench also builds and runs in Verilator (``make tb-nhr-verilator``,
+``test-nhr-verilator``, outside CI), but ``make coverage`` does not run it, so the resolver's line
+and branch coverage is not measured. ``dv/mutants/mutants.tsv`` has no row in ``rtl/nhr``, and the
+resolver has not been laid out, proved equal as a netlist or run at gate level.

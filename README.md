@@ -1,18 +1,23 @@
 # Calistoga-LSR
 
-Calistoga-LSR is an MPLS label-switching engine for a carrier line card. It takes four 100GbE receive
-streams on one 1,024-bit segmented bus, looks up each frame's top label in a direct-indexed incoming
-label map (ILM) of 65,536 entries, swaps, pushes or pops labels, and hands the frames to the traffic
-manager on a bus of the same kind. Frames that need software leave on a punt port. Software updates
-the ILM in transactions that take effect from an exact packet sequence number. The target is ASAP7
-at 533 MHz.
+Calistoga-LSR is label-switching IP for a carrier line card, on ASAP7 at 533 MHz. This is release
+1.1, with two blocks: the MPLS engine `cal_top`, which switches four 100GbE receive streams by their
+top label, and the next-hop resolver `cal_nhr_top`, which takes the engine's main output and resolves
+each frame's next hop into a destination and an adjacency, with ECMP and fast reroute.
 
-This is release 1.0 of the engine. The IP also holds the engine's first companion block, the
-next-hop resolver, which has its own section below. The engine's specification is
-[doc/interface.rst](doc/interface.rst), the resolver's [doc/nhr_interface.rst](doc/nhr_interface.rst),
-the verification plan of both [doc/verification.rst](doc/verification.rst) and the design review
-record [doc/design_review.rst](doc/design_review.rst). The tools that run each step are named in
+The engine's specification is [doc/interface.rst](doc/interface.rst), the resolver's
+[doc/nhr_interface.rst](doc/nhr_interface.rst), the verification plan of both
+[doc/verification.rst](doc/verification.rst) and the design review record
+[doc/design_review.rst](doc/design_review.rst). The tools that run each step are named in
 [tools/](tools/README.rst).
+
+## MPLS engine
+
+The engine takes four 100GbE receive streams on one 1,024-bit segmented bus, looks up each frame's
+top label in a direct-indexed incoming label map (ILM) of 65,536 entries, swaps, pushes or pops
+labels, and hands the frames to the traffic manager on a bus of the same kind. Frames that need
+software leave on a punt port. Software updates the ILM in transactions that take effect from an
+exact packet sequence number.
 
 ```
              +-----------+  beats   +-------------+  beats   +-----------+  out_*
@@ -31,7 +36,7 @@ record [doc/design_review.rst](doc/design_review.rst). The tools that run each s
               seq, epoch +--------------------------+  status     +-----------------+
 ```
 
-## Ports and configuration
+### Ports and configuration
 
 The top level is `cal_top` in [rtl/cal_top.sv](rtl/cal_top.sv), with flat ports. The file list of the
 shipped build is [rtl/cal_rtl.f](rtl/cal_rtl.f). Every port is synchronous to `clk`.
@@ -52,7 +57,7 @@ shipped build is [rtl/cal_rtl.f](rtl/cal_rtl.f). Every port is synchronous to `c
 The register map and the command words are in the specification, and software includes the
 generated header [sw/cal_regs.h](sw/cal_regs.h).
 
-## Features
+### Features
 
 - Segmented input bus with two frame starts a beat, contract checking at the input (end without
   start, error outside a frame, third start, start or short segment inside a frame) with hunting.
@@ -74,7 +79,7 @@ generated header [sw/cal_regs.h](sw/cal_regs.h).
 - AXI4-Lite register block. The C register header is generated from the RTL package by
   `sw/gen_regs.py`, and `make lint` fails when the committed header differs from its output.
 
-## Memories
+### Memories
 
 Every memory over 4,096 bits is built from single-port fakeram7 macros, whose signal pins sit far
 enough apart for the router (1.776 um on fakeram7_2048x39, 0.528 um on fakeram7_256x34). Arrays of
@@ -103,43 +108,7 @@ The block has 148 fakeram7_256x34 macros, and 27 fakeram7_2048x39 at 4,096 entri
 
 The wrappers keep their read latency of one cycle, so no latency figure of the block changes.
 
-## Running
-
-The test command is
-
-```
-make -k -j"$(nproc)" versions lint test elab
-make -k coverage formal mutants
-```
-
-`.ci/run` installs what the checks need (tshark from Debian, Scapy from PyPI in a virtual
-environment under `build/`) and runs it. The other targets below run outside CI. `make model` needs
-Rumur (Debian package `rumur`), and the layout and gate-level targets need OpenROAD-flow-scripts in
-`FLOW_HOME`.
-
-| target | what it does |
-|---|---|
-| `lint` | Verilator `-Wall` and slang on the engine's shipped build at 65,536 and 4,096 entries and on the resolver's at its default and test sizes, and the check of both register headers |
-| `elab` | synthesis lint of both blocks at the same sizes: no latch, combinational loop, undriven or multiply driven net |
-| `test` | the reference model's own checks, unit testbenches of the ingress, the update engine and the two-port RAM wrappers, and every top-level test of `dv/tb/tests.txt`, in the simulator with assertions on and random initial state; tshark checks the output label stacks. Also the resolver's model checks, unit testbenches and top-level tests (`test-nhr`, `unit-nhr`, see below) |
-| `coverage` | the same tests in Verilator, line and branch coverage of `rtl/` |
-| `formal` | SymbiYosys proofs at 16 entries and the editor buffer bounds (see [dv/formal/README.rst](dv/formal/README.rst)) |
-| `mutants` | the 30 rows of `dv/mutants/mutants.tsv` and the targeted rows of `dv/mutants/targeted.tsv`, deliberate test bugs each planted in a copy and run against its test |
-| `model` | the two Murphi models of the transaction protocol and the model of the resolver's drain rule |
-| `throughput`, `latency`, `update-rate`, `commit-latency` | the target measurements, reported in `build/reports/` |
-| `random-long` | the random test on four seeds of about two million frames each |
-| `test-nhr`, `unit-nhr`, `test-chain` | the resolver's model checks and top-level tests of `dv/nhr/tb/tests.txt`, its unit testbenches, and the engine feeding the resolver, each checked by its own model (all part of `test`) |
-| `nhr-throughput`, `nhr-latency`, `nhr-update-rate`, `nhr-commit-latency`, `nhr-event-latency`, `nhr-hash-balance` | the resolver's target measurements (`nhr-measure` runs them all), reported in `build/reports/` |
-| `tb-nhr-verilator`, `test-nhr-verilator` | the resolver's testbench built and run in Verilator |
-| `synth` | synthesis and timing of the whole engine at 65,536 and 4,096 entries, and of the resolver (`synth-nhr`) at its default and layout sizes |
-| `pnr` | synthesis at 4,096 entries, then placement and routing of the whole block under the stock OpenROAD flow from [syn/config.mk](syn/config.mk) and [syn/cal_top.sdc](syn/cal_top.sdc); `pnr-units` lays out unit by unit from the same config |
-| `gate-sim`, `gate-reset` | the synthesized netlist at 4,096 entries in the simulator: one top-level test against the reference model, and reset from unknown values |
-| `equiv`, `equiv-synth` | the routed (or synthesized) netlist proved equal to the RTL at 4,096 entries |
-
-Most tests run the block at 4,096 entries, and the tests whose names end in `_full` run it at
-65,536. The layout runs the ILM at 4,096 entries, from the same config and SDC as every other run.
-
-## Results
+### Results
 
 Figures measured on this tree, each with the make target that produced it. Targets are the
 customer's. Throughput counts each frame's bus length plus 20 bytes of preamble and gap.
@@ -171,21 +140,21 @@ about 16 minutes on 6 threads. Both misses are on paths from the punt queue's ou
 
 Verification results, also on this tree:
 
-| check | result | make target |
-|---|---|---|
-| lint (Verilator `-Wall`, slang) at both sizes, register header | clean | `lint` |
-| synthesis lint | no latch, loop, undriven or multiply driven net | `elab` |
-| reference model checks, unit and top-level tests | all 95 pass | `test` |
-| line and branch coverage of `rtl/` in Verilator, over the engine's tests | 98.2 % of line points (1,020 of 1,039), 98.0 % of branch points (1,190 of 1,214), 8 exclusions with reasons, every cover point reached | `coverage` |
-| mutants (30 drawn and 1 targeted deliberate test bug, in copies; M19 left the table when its line moved into a shared module, and M32 was drawn) | 31 of 31 killed | `mutants` |
-| proofs at 16 entries, with reset in any cycle and refused pushes | full proofs of result order, progress, commit atomicity, defined operations, command FIFO order with the refusal rule, and committed content; `commit` bounded to depth 21 | `formal` |
-| editor punt buffer (8 segments) and event queue (8 events) | never exceeded, checked from reset to depth 11; a full punt buffer is reached | `formal` |
-| Murphi models of the transaction protocol | no error found (3,217,076 and 83,993 states) | `model` |
-| random test, four seeds | 8.46 M frames in 27.1 M cycles with 96 resets in mid-traffic, all pass | `random-long` |
-| synthesized netlist at 4,096 entries, `commit_traffic` against the model from unknown values | passes, 4,111 frames, tshark checked 3,921 forwarded frames | `gate-sim` |
-| synthesized netlist started from unknown values | every control output known in 2,000 cycles after reset, with idle inputs at 0 and at X; a copy with `irq` left unknown is reported | `gate-reset` |
-| synthesized netlist against the RTL | equivalent (exit 0), 175 macros compared at their pins | `equiv-synth` |
-| routed netlist that `make pnr` writes, against the RTL | equivalent (exit 0), 175 macros compared at their pins, tap cells left out | `equiv` |
+| check | target | result | make target |
+|---|---|---|---|
+| lint (Verilator `-Wall`, slang) at both sizes, register header | clean, every waiver with a reason | clean | `lint` |
+| synthesis lint | no unintended latch, loop, undriven or multiply driven net | no latch, loop, undriven or multiply driven net | `elab` |
+| reference model checks, unit and top-level tests | all pass | all 95 pass | `test` |
+| line and branch coverage of `rtl/` in Verilator, over the engine's tests | 90 % of lines and of branches, every exclusion with a reason, every cover point reached | 98.2 % of line points (1,020 of 1,039), 98.0 % of branch points (1,190 of 1,214), 8 exclusions with reasons, every cover point reached | `coverage` |
+| mutants (30 drawn and 1 targeted deliberate test bug, in copies; M19 left the table when its line moved into a shared module, and M32 was drawn) | every row killed, at most two waived with a reason | 31 of 31 killed | `mutants` |
+| proofs at 16 entries, with reset in any cycle and refused pushes | full proofs, or bounded with the depth stated | full proofs of result order, progress, commit atomicity, defined operations, command FIFO order with the refusal rule, and committed content; `commit` bounded to depth 21 | `formal` |
+| editor punt buffer (8 segments) and event queue (8 events) | full proofs, or bounded with the depth stated | never exceeded, checked from reset to depth 11; a full punt buffer is reached | `formal` |
+| Murphi models of the transaction protocol | no error, each run within five minutes | no error found (3,217,076 and 83,993 states) | `model` |
+| random test, four seeds | all pass | 8.46 M frames in 27.1 M cycles with 96 resets in mid-traffic, all pass | `random-long` |
+| synthesized netlist at 4,096 entries, `commit_traffic` against the model from unknown values | passes | passes, 4,111 frames, tshark checked 3,921 forwarded frames | `gate-sim` |
+| synthesized netlist started from unknown values | every control output known after reset | every control output known in 2,000 cycles after reset, with idle inputs at 0 and at X; a copy with `irq` left unknown is reported | `gate-reset` |
+| synthesized netlist against the RTL | equivalent | equivalent (exit 0), 175 macros compared at their pins | `equiv-synth` |
+| routed netlist that `make pnr` writes, against the RTL | equivalent | equivalent (exit 0), 175 macros compared at their pins, tap cells left out | `equiv` |
 
 Every row above was measured on this tree, after the move to two-bank storage and the split of the
 shared units, except `random-long`, which was last run before both. The netlists of `gate-sim`,
@@ -221,6 +190,8 @@ group changes are hitless. The specification is [doc/nhr_interface.rst](doc/nhr_
                                                                           +-----------------+
 ```
 
+### Ports and configuration
+
 The top level is `cal_nhr_top` in [rtl/nhr/cal_nhr_top.sv](rtl/nhr/cal_nhr_top.sv), with the file
 list [rtl/nhr/cal_nhr.f](rtl/nhr/cal_nhr.f). Its input ports connect port for port to the engine's
 main output (`out_nh` to `in_nh`).
@@ -243,7 +214,7 @@ main output (`out_nh` to `in_nh`).
 The register header is [sw/cal_nhr_regs.h](sw/cal_nhr_regs.h), generated by the same script as the
 engine's and checked by `make lint`.
 
-Features:
+### Features
 
 - The engine's contract checker with one-segment frames of 29 bytes and more allowed, a 64-beat data
   FIFO, header windows of the first three segments, up to three windows completing in one beat, and
@@ -268,7 +239,7 @@ Features:
 - 64-bit counters, STICKY first cause in input order, protection windows and interrupt, on the
   engine's AXI4-Lite slave, counter bank and sticky logic, shared by parameters.
 
-### Resolver results
+### Results
 
 Figures measured on this tree at the test sizes (`NH_ENTRIES` and `BUCKETS` 4,096, `PATHS` 2,048),
 each with the make target that produced it. Targets are the customer's and the resolver plan's.
@@ -286,24 +257,32 @@ two pushed labels), as the engine's figure does.
 | clear sweep after reset | max(`NH_ENTRIES`/8, `BUCKETS`, `PATHS`) cycles | 4,104 cycles from `CMD_STATUS` reads for 4,096, 8,200 for 8,192 | `test` (`sweep_length`, `sweep_length_wide`) |
 | synthesis at 533 MHz (1,876 ps), ASAP7 slow corner, 16,384/16,384/4,096 | met | estimated slack +68 ps, 198,299 cells, 125 macros | `synth-nhr` |
 | the same at 4,096/4,096/2,048 | met | estimated slack +30 ps, 195,339 cells, 85 macros | `synth-nhr` |
+| layout at 4,096/4,096/2,048, setup and hold at WC and BC after detailed routing | no negative slack | PENDING | `pnr-nhr` |
+| layout routing | every net routed, no router DRC violation | PENDING | `pnr-nhr` |
 
 The update rate is limited by the testbench's one-at-a-time register writes, so it is a lower bound,
 and the commit figure includes a register read, so it is an upper bound. The event figure is read at
 the ports from the frames that use the backup, with the select stage at `w + 18` as the specification
 gives it. The sweep figures include the register reads that observe it.
 
-| check | result | make target |
-|---|---|---|
-| lint (Verilator `-Wall`, slang) at both sizes, register header | clean | `lint` |
-| synthesis lint | no latch, loop, undriven or multiply driven net | `elab` |
-| model checks, unit testbenches (ingress and output, hash, lookup and protection, update engine, registers) and 33 top-level tests and the chained test | all pass | `test` (`test-nhr`, `unit-nhr`) |
-| proofs at 16 entries: drain rule, boundary within its bound, protection select | full proofs by k-induction | `formal` |
-| commit atomicity and order on the shared transaction core | bounded to depth 28, which reaches a commit of the watched entry and reads on both sides of its boundary | `formal` |
-| Murphi model of the drain rule | no error found (68,956 states); each of three broken variants fails | `model` |
+| check | target | result | make target |
+|---|---|---|---|
+| lint (Verilator `-Wall`, slang) at both sizes, register header | clean, every waiver with a reason | clean | `lint` |
+| synthesis lint | no unintended latch, loop, undriven or multiply driven net | no latch, loop, undriven or multiply driven net | `elab` |
+| model checks, unit testbenches (ingress and output, hash, lookup and protection, update engine, registers) and 33 top-level tests and the chained test | all pass | all pass | `test` (`test-nhr`, `unit-nhr`) |
+| proofs at 16 entries: drain rule, boundary within its bound, protection select | full proofs, or bounded with the depth stated | full proofs by k-induction | `formal` |
+| commit atomicity and order on the shared transaction core | full proofs, or bounded with the depth stated | bounded to depth 28, which reaches a commit of the watched entry and reads on both sides of its boundary | `formal` |
+| Murphi model of the drain rule | no error, each run within five minutes | no error found (68,956 states); each of three broken variants fails | `model` |
+| line and branch coverage of the resolver in Verilator, over its own tests | 90 % of lines and of branches, every exclusion with a reason | PENDING | `coverage` |
+| mutants drawn in the resolver's own units, in copies | every row killed, at most two waived with a reason | PENDING | `mutants` |
+| synthesized netlist at 4,096/4,096/2,048, one top-level test against the model from unknown values | passes | PENDING | `gate-sim-nhr` |
+| synthesized netlist started from unknown values | every control output known after reset | PENDING | `gate-reset-nhr` |
+| synthesized netlist against the RTL | equivalent | PENDING | `equiv-synth-nhr` |
+| routed netlist against the RTL | equivalent | PENDING | `equiv-nhr` |
 
 ## Known issues
 
-Of the engine:
+### MPLS engine
 
 - `make pnr` misses hold at the BC corner by 18.6 ps on this tree, on three paths from the punt
   queue's output register to `punt_data` outputs, whose port delays follow the clock tree through a
@@ -343,7 +322,7 @@ Of the engine:
   about 46 cycles, because the measured burst is four MACs of queued short frames at the full bus
   rate. It is reported, not a target.
 
-Of the resolver:
+### Next-hop resolver
 
 - The resolver is not yet closed as the engine is. Its line and branch coverage is not measured
   (`make coverage` covers the engine's tests, and the resolver's testbench runs in Verilator with
@@ -364,9 +343,9 @@ Of the resolver:
   command could write, because the proof properties' checker follows the tables through commands.
   The simulator warns in every resolver run that the backdoor adds a second writer to the macro
   models.
-- The unit testbench of the resolver's update engine keeps its own model, written by the unit's
-  designer, so it is not independent of the RTL. The top-level tests, against the reference model,
-  are.
+- The unit testbench of the resolver's update engine checks against a model of its own, which was
+  written alongside the RTL and so is not independent of it. The top-level tests, against the
+  reference model, are.
 - Where a plain write or a protection command lands at a time the ports cannot fix, the model
   accepts the old or the new result for the frames in that window, so those frames are checked
   against two outcomes.
@@ -374,3 +353,42 @@ Of the resolver:
   9,224 bytes.
 - The two-port memories use 256-word macros for banks of 128 words (32 in the resolver's data FIFO),
   so half of each macro, or more, is unused. A smaller macro would need another layout run.
+
+## Building and testing
+
+The test command is
+
+```
+make -k -j"$(nproc)" versions lint test elab
+make -k coverage formal mutants
+```
+
+`.ci/run` installs what the checks need (tshark from Debian, Scapy from PyPI in a virtual
+environment under `build/`) and runs the test command, so CI runs `lint`, `test`, `elab`, `coverage`,
+`formal` and `mutants`. The other targets below run outside CI. `make model` needs
+Rumur (Debian package `rumur`), and the layout and gate-level targets need OpenROAD-flow-scripts in
+`FLOW_HOME`.
+
+| target | what it does |
+|---|---|
+| `lint` | Verilator `-Wall` and slang on the engine's shipped build at 65,536 and 4,096 entries and on the resolver's at its default and test sizes, and the check of both register headers |
+| `elab` | synthesis lint of both blocks at the same sizes: no latch, combinational loop, undriven or multiply driven net |
+| `test` | the reference model's own checks, unit testbenches of the ingress, the update engine and the two-port RAM wrappers, and every top-level test of `dv/tb/tests.txt`, in the simulator with assertions on and random initial state; tshark checks the output label stacks. Also the resolver's model checks, unit testbenches and top-level tests (`test-nhr`, `unit-nhr`, see below) |
+| `coverage` | the engine's top-level and unit tests in Verilator, line and branch coverage of `rtl/` |
+| `formal` | SymbiYosys proofs of the engine and the resolver at 16 entries, and the editor buffer bounds (see [dv/formal/README.rst](dv/formal/README.rst)) |
+| `mutants` | the 30 rows of `dv/mutants/mutants.tsv` and the targeted rows of `dv/mutants/targeted.tsv`, deliberate test bugs each planted in a copy and run against its test |
+| `model` | the two Murphi models of the transaction protocol and the model of the resolver's drain rule |
+| `throughput`, `latency`, `update-rate`, `commit-latency` | the target measurements, reported in `build/reports/` |
+| `random-long` | the random test on four seeds of about two million frames each |
+| `test-nhr`, `unit-nhr`, `test-chain` | the resolver's model checks and top-level tests of `dv/nhr/tb/tests.txt`, its unit testbenches, and the engine feeding the resolver, each checked by its own model (all part of `test`) |
+| `nhr-throughput`, `nhr-latency`, `nhr-update-rate`, `nhr-commit-latency`, `nhr-event-latency`, `nhr-hash-balance` | the resolver's target measurements (`nhr-measure` runs them all), reported in `build/reports/` |
+| `tb-nhr-verilator`, `test-nhr-verilator` | the resolver's testbench built and run in Verilator |
+| `synth` | synthesis and timing of the whole engine at 65,536 and 4,096 entries, and of the resolver (`synth-nhr`) at its default and layout sizes |
+| `pnr` | synthesis at 4,096 entries, then placement and routing of the whole engine under the stock OpenROAD flow from [syn/config.mk](syn/config.mk) and [syn/cal_top.sdc](syn/cal_top.sdc); `pnr-units` lays out unit by unit from the same config |
+| `gate-sim`, `gate-reset` | the engine's synthesized netlist at 4,096 entries in the simulator: one top-level test against the reference model, and reset from unknown values |
+| `equiv`, `equiv-synth` | the engine's routed (or synthesized) netlist proved equal to the RTL at 4,096 entries |
+
+Most engine tests run at 4,096 entries, and the tests whose names end in `_full` run it at 65,536.
+The resolver's tests run at `NH_ENTRIES` and `BUCKETS` 4,096 and `PATHS` 2,048 unless a test sets
+other sizes. The engine's layout runs the ILM at 4,096 entries, from the same config and SDC as
+every other run.
