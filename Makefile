@@ -97,6 +97,12 @@ MUTANT_IDS ?=
 # Catching test of each unit's rows
 MUTANT_TESTS := common=frame_file_mix ingress=ingress_seed1 lookup=commit_traffic \
   update=update_random1 editor=edit_mix exception=exc_attribution regs=exc_registers
+# The resolver's rows are drawn from its own units only, because the engine files it shares are
+# already drawn under the engine's units. Each test names its suite, the folder of its results.
+NHR_MUTANT_TESTS := nhr-ingress=nhr-ingress/nhr_ingress_random1 nhr-hash=nhr-hash/hash_seed1 \
+  nhr-lookup=nhr-lookup/lookup_random1 nhr-prot=nhr-lookup/lookup_protection \
+  nhr-update=nhr-update/nhr_update_random1 nhr-output=nhr-ingress/nhr_ingress_random1 \
+  nhr-regs=nhr-regs/nhr_regs_seed1
 
 .PHONY: check lint elab test ref-test test-one tb model mutants mutants-draw clean versions FORCE
 .PHONY: lint-lists lint-waivers lint-regs $(LINT_RUNS) $(ELAB_RUNS)
@@ -285,13 +291,17 @@ $(MODEL_OUT)/%.checked: dv/model/%.m
 	@touch $@
 
 # MUTANTS
-# The table is drawn once, and later draws only add rows. The targeted table holds hand-placed
-# rows for rules that the drawn lines miss. MUTANT_IDS runs only the rows named.
+# The table is drawn once for each block, and later draws only add rows. The resolver's rows
+# follow the engine's, with ids from N01. The targeted table holds hand-placed rows for rules that
+# the drawn lines miss. MUTANT_IDS runs only the rows named.
 
 mutants-draw:
 	$(PYTHON) dv/mutants/draw.py --table $(MUTANT_TABLE) --seed-file $(MUTANT_SEED) \
 	  --count $(MUTANT_COUNT) $(addprefix --test ,$(MUTANT_TESTS)) \
 	  $(UNIT_LISTS)
+	$(PYTHON) dv/mutants/draw.py --table $(MUTANT_TABLE) --seed-file $(MUTANT_SEED) \
+	  --count $(MUTANT_COUNT) $(addprefix --test ,$(NHR_MUTANT_TESTS)) --id-prefix N --unit-prefix nhr- \
+	  $(NHR_UNIT_LISTS)
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --table $(MUTANT_TABLE) --table $(MUTANT_TARGETED) \

@@ -162,10 +162,10 @@ def mutations(code, kind):
     return [(name, new) for name, new in found if new is not None and new != code]
 
 
-def candidates(lists):
+def candidates(lists, unit_prefix):
     found = {"control": [], "datapath": []}
     for list_path in lists:
-        unit = os.path.basename(os.path.dirname(list_path))
+        unit = unit_prefix + os.path.basename(os.path.dirname(list_path))
         with open(list_path, encoding="utf-8") as handle:
             words = [line.split()[0] for line in handle if line.split()]
         for path in words:
@@ -189,11 +189,13 @@ def read_table(path):
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Draw RTL lines for mutants until the table holds --count of them.")
+    parser = argparse.ArgumentParser(description="Draw RTL lines for mutants until a block has --count rows.")
     parser.add_argument("--table", required=True)
     parser.add_argument("--seed-file", required=True, help="fixed file that feeds shuf")
-    parser.add_argument("--count", type=int, default=30, help="drawn rows the table holds, half in control logic")
+    parser.add_argument("--count", type=int, default=30, help="drawn rows of the block, half in control logic")
     parser.add_argument("--test", action="append", default=[], metavar="UNIT=TEST", help="catching test for a unit")
+    parser.add_argument("--id-prefix", default="M", help="id prefix of the block, whose rows alone are counted")
+    parser.add_argument("--unit-prefix", default="", help="put before each unit name, such as nhr-")
     parser.add_argument("lists", nargs="+", help="file lists of the units")
     args = parser.parse_args()
     missing = [path for path in args.lists + [args.seed_file] if not os.path.isfile(path)]
@@ -201,10 +203,11 @@ def main():
         sys.exit("mutants: missing " + " ".join(missing))
     tests = dict(item.split("=", 1) for item in args.test)
     rows = read_table(args.table) if os.path.exists(args.table) else []
+    taken = {(row["file"], row["old"]) for row in rows}
+    rows = [row for row in rows if row["id"].startswith(args.id_prefix)]
 
     # Each half is topped up from lines not yet in the table, by shuf fed from the seed file
-    taken = {(row["file"], row["old"]) for row in rows}
-    pools = candidates(args.lists)
+    pools = candidates(args.lists, args.unit_prefix)
     drawn = []
     for kind, wanted in (("control", (args.count + 1) // 2), ("datapath", args.count // 2)):
         pool = [item for item in pools[kind] if (item[1], item[3]) not in taken]
@@ -217,7 +220,7 @@ def main():
         sys.exit(f"mutants: only {len(rows) + len(drawn)} lines to draw from, {args.count} asked")
 
     # The operator is the line's own choice among those that change it
-    next_id = 1 + max([int(row["id"][1:]) for row in rows] or [0])
+    next_id = 1 + max([int(row["id"][len(args.id_prefix):]) for row in rows] or [0])
     new_table = not os.path.exists(args.table)
     with open(args.table, "a", encoding="utf-8") as handle:
         if new_table:
@@ -227,8 +230,9 @@ def main():
             options = mutations(code, kind)
             digest = hashlib.sha256(f"{path}:{line}:{text}".encode()).digest()
             operator, new = options[int.from_bytes(digest[:4], "big") % len(options)]
-            fields = [f"M{number:02d}", unit, kind, path, str(line), operator, text, new + text[len(code):]]
-            handle.write("\t".join(fields + [tests.get(unit, "-")]) + "\n")
+            fields = [f"{args.id_prefix}{number:02d}", unit, kind, path, str(line), operator, text,
+                      new + text[len(code):], tests.get(unit, "-")]
+            handle.write("\t".join(fields) + "\n")
     print(f"mutants: added {len(drawn)} rows to {args.table}")
 
 

@@ -12,7 +12,8 @@ from draw import read_table  # noqa: E402
 
 TREE = ["Makefile", "tools", "rtl", "dv"]
 MAX_WAIVERS = 2
-OUTCOMES = {"FAIL": "killed", "PASS": "survived", "TIMEOUT": "timeout", "BUILD": "does not build"}
+OUTCOMES = {"FAIL": "killed", "PASS": "survived", "TIMEOUT": "timeout", "BUILD": "does not build",
+            "UNREPORTED": "failed with no error report"}
 
 
 def read_words(path, what):
@@ -33,28 +34,40 @@ def copy_tree(root):
             shutil.copy2(name, root)
 
 
-# Replaces the copy of the old text nearest the row's line, in case lines above it moved
 def plant(root, row):
     path = os.path.join(root, row["file"])
     if not os.path.isfile(path):
         return False
     with open(path, encoding="utf-8") as handle:
         lines = handle.read().split("\n")
-    matches = [index for index, text in enumerate(lines) if text == row["old"]]
-    if not matches:
+    index = int(row["line"]) - 1
+    if not 0 <= index < len(lines) or lines[index] != row["old"]:
         return False
-    lines[min(matches, key=lambda index: abs(index + 1 - int(row["line"])))] = row["new"]
+    lines[index] = row["new"]
     with open(path, "w", encoding="utf-8") as handle:
         handle.write("\n".join(lines))
     return True
 
 
-# The test's own make rule in the copy, and the verdict of its result file
+# The simulator's status file of a run that ended, with its error count and how it ended
+def reported_failure(status_path):
+    if not os.path.isfile(status_path):
+        return False
+    with open(status_path, encoding="utf-8") as handle:
+        counted, ended = ([line.split() for line in handle] + [[""], [""]])[:2]
+    return (len(counted) == 2 and counted[0] in ("ran", "stopped") and ended[0] in ("finish", "fatal", "errors")
+            and (counted[1] != "0" or ended[0] == "fatal"))
+
+
+# The test's own make rule in the copy, and the verdict of its result file. A resolver test is
+# named suite/test, and its result file is the goal.
 def run_test(root, test, timeout):
-    pattern = os.path.join(root, "build", "test", "*", test + ".result")
+    suite, _, name = test.rpartition("/")
+    pattern = os.path.join(root, "build", "test", suite or "*", name + ".result")
     for stale in glob.glob(pattern):
         os.remove(stale)
-    command = ["make", "-C", root, "--no-print-directory", "test-one", f"TEST={test}", "BUILD=build",
+    goal = [f"build/test/{suite}/{name}.result"] if suite else ["test-one", f"TEST={name}"]
+    command = ["make", "-C", root, "--no-print-directory", *goal, "BUILD=build",
                f"TEST_TIMEOUT={timeout}", f"PYTHON={sys.executable}"]
     with open(os.path.join(root, "mutant.log"), "w", encoding="utf-8") as log:
         try:
@@ -66,6 +79,11 @@ def run_test(root, test, timeout):
         return "MISSING", f"no result for {test} (see {root}/mutant.log)"
     with open(results[0], encoding="utf-8") as handle:
         fields = handle.read().rstrip("\n").split("\t") + [""] * 5
+
+    # Only an assertion, the testbench's checks or its watchdog, or the output check kill a row
+    if fields[2] == "FAIL" and not fields[4].startswith("output check") \
+            and not reported_failure(results[0][:-len("result")] + "status"):
+        return "UNREPORTED", fields[4]
     return fields[2], fields[4]
 
 
@@ -92,6 +110,9 @@ def main():
         sys.exit(f"mutants: {args.waivers} needs a reason for each waiver and allows at most {MAX_WAIVERS}")
     waivers = {words[0]: " ".join(words[1:]) for words in waivers}
     enabled = {words[0] for words in read_words(args.enabled, "list of enabled units")}
+    idle = sorted(enabled - {row["unit"] for row in rows})
+    if idle:
+        sys.exit("mutants: enabled units with no rows: " + " ".join(idle))
     rows = [row for row in rows if row["unit"] in enabled and (not args.ids or row["id"] in args.ids)]
     if not rows:
         sys.exit("mutants: no rows to run")
@@ -110,7 +131,7 @@ def main():
         root = os.path.join(args.out, row["id"])
         copy_tree(root)
         if not plant(root, row):
-            return "line gone", ""
+            return "line gone", f"{row['file']}:{row['line']} does not hold the old text"
         verdict, note = run_test(root, row["test"], args.timeout)
         return OUTCOMES.get(verdict, "cannot run"), note
 
@@ -119,7 +140,7 @@ def main():
 
     # Report
     failures = 0
-    print(f"{'id':<5} {'unit':<10} {'test':<24} outcome")
+    print(f"{'id':<5} {'unit':<12} {'test':<32} outcome")
     with open(os.path.join(args.out, "report.tsv"), "w", encoding="utf-8") as report:
         report.write("id\tunit\ttest\toutcome\tnote\n")
         for row, (outcome, note) in zip(rows, outcomes):
@@ -128,7 +149,7 @@ def main():
             elif outcome != "killed":
                 failures += 1
             report.write(f"{row['id']}\t{row['unit']}\t{row['test']}\t{outcome}\t{note}\n")
-            print(f"{row['id']:<5} {row['unit']:<10} {row['test']:<24} {outcome}  {note}")
+            print(f"{row['id']:<5} {row['unit']:<12} {row['test']:<32} {outcome}  {note}")
     killed = sum(outcome == "killed" for outcome, _ in outcomes)
     print(f"\n{len(outcomes)} mutants, {killed} killed, {failures} neither killed nor waived")
     sys.exit(1 if failures else 0)
