@@ -138,6 +138,10 @@ static struct {
   unsigned tag_type[2];
   unsigned hash_fields;
   unsigned seed;
+  unsigned cmd[4];
+  unsigned cmd_bytes[4]; /* bytes written since reset, by strobe */
+  unsigned irq_enable;
+  unsigned irq_enable_bytes;
 
   entry_history_t *nh;
   word_history_t *bucket;
@@ -742,6 +746,16 @@ int cal_nhr_ref_push(unsigned w0, unsigned w1, unsigned w2, unsigned w3, int ref
 
   if (m.nh_entries == 0) {
     return CAL_NHR_E_ARGUMENT;
+  }
+
+  /* CMD0 to CMD2 were written before the push, and a refused push leaves CMD3 as it was */
+  m.cmd[0] = w0;
+  m.cmd[1] = w1;
+  m.cmd[2] = w2;
+  m.cmd_bytes[0] = m.cmd_bytes[1] = m.cmd_bytes[2] = 0xF;
+  if ((m.err_flags & CAL_NHR_ERR_PUSH_FULL) == 0 && !refused_full) {
+    m.cmd[3] = w3;
+    m.cmd_bytes[3] = 0xF;
   }
   if (m.err_flags & CAL_NHR_ERR_PUSH_FULL) {
     return CAL_NHR_PUSH_SLVERR;
@@ -1764,6 +1778,234 @@ void cal_nhr_ref_sticky_clear(void) {
   m.sticky_valid = 0;
   m.sticky_mask = 0;
   m.sticky_place = 0;
+}
+
+/* REGISTERS */
+#define REG_ID 0x000u
+#define REG_CONFIG 0x004u
+#define REG_SIZES 0x008u
+#define REG_ETYPE 0x010u
+#define REG_TAG_TYPES 0x014u
+#define REG_HASH_FIELDS 0x018u
+#define REG_HASH_SEED 0x01Cu
+#define REG_CMD0 0x020u
+#define REG_CMD3 0x02Cu
+#define REG_CMD_STATUS 0x030u
+#define REG_ERR_FLAGS 0x034u
+#define REG_OPEN_ID 0x040u
+#define REG_OPEN_STATUS 0x044u
+#define REG_LAST_ID 0x048u
+#define REG_LAST_BOUNDARY 0x04Cu
+#define REG_LAST_STATE 0x050u
+#define REG_SEQ_NEXT 0x058u
+#define REG_STICKY 0x060u
+#define REG_IRQ_ENABLE 0x064u
+#define REG_COUNTER 0x100u
+#define REG_PROT_DOWN 0x400u
+#define REG_PROT_FLAGS 0x480u
+#define ID_VALUE 0xCA154E01u
+
+static int in_range(unsigned addr, unsigned first, unsigned bytes) {
+  return addr >= first && addr < first + bytes;
+}
+
+static unsigned log2_of(unsigned value) {
+  unsigned bits = 0;
+
+  while ((1u << bits) < value) {
+    bits++;
+  }
+  return bits;
+}
+
+static unsigned strobe_mask(unsigned strb) {
+  unsigned mask = 0;
+  int byte;
+
+  for (byte = 0; byte < 4; byte++) {
+    if ((strb >> byte) & 1) {
+      mask |= 0xFFu << (8 * byte);
+    }
+  }
+  return mask;
+}
+
+static unsigned merge(unsigned old, unsigned data, unsigned strb) {
+  unsigned mask = strobe_mask(strb);
+
+  return (old & ~mask) | (data & mask);
+}
+
+/* Address bits 1:0 are ignored */
+int cal_nhr_ref_reg_access(unsigned addr) {
+  addr &= 0xFFCu;
+  switch (addr) {
+    case REG_ID:
+    case REG_CONFIG:
+    case REG_SIZES:
+    case REG_CMD_STATUS:
+    case REG_OPEN_ID:
+    case REG_OPEN_STATUS:
+    case REG_LAST_ID:
+    case REG_LAST_BOUNDARY:
+    case REG_LAST_STATE:
+    case REG_SEQ_NEXT:
+      return CAL_NHR_REG_RO;
+    case REG_ETYPE:
+    case REG_TAG_TYPES:
+    case REG_HASH_FIELDS:
+    case REG_HASH_SEED:
+    case REG_CMD0:
+    case REG_CMD0 + 4:
+    case REG_CMD0 + 8:
+    case REG_CMD3:
+    case REG_IRQ_ENABLE:
+      return CAL_NHR_REG_RW;
+    case REG_ERR_FLAGS:
+    case REG_STICKY:
+      return CAL_NHR_REG_W1C;
+    default:
+      break;
+  }
+  if (in_range(addr, REG_COUNTER, 8 * CAL_NHR_COUNTERS) || in_range(addr, REG_PROT_DOWN, 4 * GROUPS / 32)) {
+    return CAL_NHR_REG_RO;
+  }
+  if (in_range(addr, REG_PROT_FLAGS, 4 * GROUPS / 32)) {
+    return CAL_NHR_REG_W1C;
+  }
+  return CAL_NHR_REG_UNMAPPED;
+}
+
+/* Bits that the register map names; an unmapped address reads zero in every bit */
+unsigned cal_nhr_ref_reg_fields(unsigned addr) {
+  addr &= 0xFFCu;
+  switch (addr) {
+    case REG_SIZES:
+      return 0x00FFFFFFu;
+    case REG_ETYPE:
+      return 0xFFFFu;
+    case REG_HASH_FIELDS:
+      return 0x1Fu;
+    case REG_CMD_STATUS:
+      return 0x1011Fu;
+    case REG_ERR_FLAGS:
+      return 0xFFu;
+    case REG_OPEN_STATUS:
+      return 0x101FFu;
+    case REG_LAST_STATE:
+      return 0x3u;
+    case REG_STICKY:
+      return 0x80000007u;
+    case REG_IRQ_ENABLE:
+      return 0x3u;
+    default:
+      return 0xFFFFFFFFu;
+  }
+}
+
+/* Returns 1 with the value where it is fixed by the sizes or by what was written, 0 where it
+   depends on traffic and commands or is not specified (CMDn and IRQ_ENABLE before a write) */
+int cal_nhr_ref_reg_known(unsigned addr, unsigned *value) {
+  unsigned index;
+
+  addr &= 0xFFCu;
+  *value = 0;
+  switch (cal_nhr_ref_reg_access(addr)) {
+    case CAL_NHR_REG_UNMAPPED:
+      return 1;
+    default:
+      break;
+  }
+  switch (addr) {
+    case REG_ID:
+      *value = ID_VALUE;
+      return 1;
+    case REG_CONFIG:
+      *value = 8u << 24 | 6u << 16 | 4u << 8 | log2_of(m.nh_entries);
+      return 1;
+    case REG_SIZES:
+      *value = log2_of(GROUPS) << 16 | log2_of(m.paths) << 8 | log2_of(m.buckets);
+      return 1;
+    case REG_ETYPE:
+      *value = m.etype;
+      return 1;
+    case REG_TAG_TYPES:
+      *value = m.tag_type[1] << 16 | m.tag_type[0];
+      return 1;
+    case REG_HASH_FIELDS:
+      *value = m.hash_fields;
+      return 1;
+    case REG_HASH_SEED:
+      *value = m.seed;
+      return 1;
+    case REG_IRQ_ENABLE:
+      *value = m.irq_enable & 0x3u;
+      return (m.irq_enable_bytes & 1) != 0;
+    default:
+      break;
+  }
+  if (addr >= REG_CMD0 && addr <= REG_CMD3) {
+    index = (addr - REG_CMD0) / 4;
+    *value = m.cmd[index];
+    return m.cmd_bytes[index] == 0xF;
+  }
+  return 0;
+}
+
+/* A register write other than a push. Returns the answer, or CAL_NHR_E_ARGUMENT for CMD3, whose
+   write goes through cal_nhr_ref_push. A PROT_FLAGS clear is left to the caller, which tells
+   cal_nhr_ref_flag_clear at the edge the clear takes effect. */
+int cal_nhr_ref_reg_write(unsigned addr, unsigned data, unsigned strb) {
+  unsigned index;
+  unsigned tags;
+
+  addr &= 0xFFCu;
+  strb &= 0xFu;
+  switch (cal_nhr_ref_reg_access(addr)) {
+    case CAL_NHR_REG_UNMAPPED:
+    case CAL_NHR_REG_RO:
+      return CAL_NHR_RESP_SLVERR;
+    default:
+      break;
+  }
+  switch (addr) {
+    case REG_ETYPE:
+      m.etype = merge(m.etype, data, strb) & 0xFFFFu;
+      return CAL_NHR_RESP_OKAY;
+    case REG_TAG_TYPES:
+      tags = merge(m.tag_type[1] << 16 | m.tag_type[0], data, strb);
+      m.tag_type[0] = tags & 0xFFFFu;
+      m.tag_type[1] = tags >> 16;
+      return CAL_NHR_RESP_OKAY;
+    case REG_HASH_FIELDS:
+      m.hash_fields = merge(m.hash_fields, data, strb) & 0x1Fu;
+      return CAL_NHR_RESP_OKAY;
+    case REG_HASH_SEED:
+      m.seed = merge(m.seed, data, strb);
+      return CAL_NHR_RESP_OKAY;
+    case REG_IRQ_ENABLE:
+      m.irq_enable = merge(m.irq_enable, data, strb);
+      m.irq_enable_bytes |= strb;
+      return CAL_NHR_RESP_OKAY;
+    case REG_CMD3:
+      return CAL_NHR_E_ARGUMENT;
+    case REG_ERR_FLAGS:
+      cal_nhr_ref_err_clear(data & strobe_mask(strb) & 0xFFu);
+      return CAL_NHR_RESP_OKAY;
+    case REG_STICKY:
+      if ((strb & 0x8u) && (data >> 31)) {
+        cal_nhr_ref_sticky_clear();
+      }
+      return CAL_NHR_RESP_OKAY;
+    default:
+      break;
+  }
+  if (addr >= REG_CMD0 && addr < REG_CMD3) {
+    index = (addr - REG_CMD0) / 4;
+    m.cmd[index] = merge(m.cmd[index], data, strb);
+    m.cmd_bytes[index] |= strb;
+  }
+  return CAL_NHR_RESP_OKAY;
 }
 
 /* BACKDOOR CONTENT */

@@ -71,6 +71,14 @@ extern "C" {
 #define CAL_NHR_STATE_RETIRED 2
 #define CAL_NHR_STATE_ABORTED 3
 
+/* REGISTER ACCESS TYPES AND ANSWERS */
+#define CAL_NHR_REG_UNMAPPED 0
+#define CAL_NHR_REG_RO 1
+#define CAL_NHR_REG_RW 2
+#define CAL_NHR_REG_W1C 3
+#define CAL_NHR_RESP_OKAY 0
+#define CAL_NHR_RESP_SLVERR 2
+
 #define CAL_NHR_E_ILLEGAL (-1)
 #define CAL_NHR_E_ARGUMENT (-2)
 
@@ -121,6 +129,12 @@ unsigned cal_nhr_ref_counter_spread(int index);
 unsigned cal_nhr_ref_sticky(void);
 unsigned cal_nhr_ref_sticky_allowed(void);
 void cal_nhr_ref_sticky_clear(void);
+
+/* REGISTERS */
+int cal_nhr_ref_reg_access(unsigned addr);
+unsigned cal_nhr_ref_reg_fields(unsigned addr);
+int cal_nhr_ref_reg_known(unsigned addr, unsigned *value);
+int cal_nhr_ref_reg_write(unsigned addr, unsigned data, unsigned strb);
 
 /* BACKDOOR CONTENT, SET AS IS */
 int cal_nhr_ref_plant_control(unsigned nh, int live, int tag, int pend, int sel);

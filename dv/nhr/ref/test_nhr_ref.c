@@ -233,6 +233,95 @@ static unsigned long long counter(int index) {
   return (unsigned long long)cal_nhr_ref_counter_hi(index) << 32 | cal_nhr_ref_counter_lo(index);
 }
 
+/* REGISTER MAP */
+static void test_registers(void) {
+  unsigned value;
+  unsigned addr;
+  int mapped = 0;
+
+  cal_nhr_ref_init(NH_ENTRIES, BUCKETS, PATHS);
+
+  /* Access types, with address bits 1:0 ignored */
+  CHECK_EQ(cal_nhr_ref_reg_access(0x000), CAL_NHR_REG_RO);
+  CHECK_EQ(cal_nhr_ref_reg_access(0x00B), CAL_NHR_REG_RO);
+  CHECK_EQ(cal_nhr_ref_reg_access(0x00C), CAL_NHR_REG_UNMAPPED);
+  CHECK_EQ(cal_nhr_ref_reg_access(0x01E), CAL_NHR_REG_RW);
+  CHECK_EQ(cal_nhr_ref_reg_access(0x02C), CAL_NHR_REG_RW);
+  CHECK_EQ(cal_nhr_ref_reg_access(0x034), CAL_NHR_REG_W1C);
+  CHECK_EQ(cal_nhr_ref_reg_access(0x038), CAL_NHR_REG_UNMAPPED);
+  CHECK_EQ(cal_nhr_ref_reg_access(0x054), CAL_NHR_REG_UNMAPPED);
+  CHECK_EQ(cal_nhr_ref_reg_access(0x05C), CAL_NHR_REG_UNMAPPED);
+  CHECK_EQ(cal_nhr_ref_reg_access(0x060), CAL_NHR_REG_W1C);
+  CHECK_EQ(cal_nhr_ref_reg_access(0x068), CAL_NHR_REG_UNMAPPED);
+  CHECK_EQ(cal_nhr_ref_reg_access(0x154), CAL_NHR_REG_RO);
+  CHECK_EQ(cal_nhr_ref_reg_access(0x158), CAL_NHR_REG_UNMAPPED);
+  CHECK_EQ(cal_nhr_ref_reg_access(0x47C), CAL_NHR_REG_RO);
+  CHECK_EQ(cal_nhr_ref_reg_access(0x480), CAL_NHR_REG_W1C);
+  CHECK_EQ(cal_nhr_ref_reg_access(0x4FC), CAL_NHR_REG_W1C);
+  CHECK_EQ(cal_nhr_ref_reg_access(0x500), CAL_NHR_REG_UNMAPPED);
+  CHECK_EQ(cal_nhr_ref_reg_access(0xFFC), CAL_NHR_REG_UNMAPPED);
+  for (addr = 0; addr < 0x1000; addr += 4) {
+    mapped += cal_nhr_ref_reg_access(addr) != CAL_NHR_REG_UNMAPPED;
+  }
+  CHECK_EQ(mapped, 21 + 2 * 11 + 32 + 32);
+
+  /* Reset values */
+  CHECK(cal_nhr_ref_reg_known(0x000, &value) && value == 0xCA154E01u);
+  CHECK(cal_nhr_ref_reg_known(0x004, &value) && value == 0x0806040Eu);
+  CHECK(cal_nhr_ref_reg_known(0x008, &value) && value == 0x000A0C0Eu);
+  CHECK(cal_nhr_ref_reg_known(0x010, &value) && value == 0x8847u);
+  CHECK(cal_nhr_ref_reg_known(0x014, &value) && value == 0x88A88100u);
+  CHECK(cal_nhr_ref_reg_known(0x018, &value) && value == 0x1Fu);
+  CHECK(cal_nhr_ref_reg_known(0x01C, &value) && value == 0);
+  CHECK(cal_nhr_ref_reg_known(0x800, &value) && value == 0);
+  CHECK(!cal_nhr_ref_reg_known(0x020, &value));
+  CHECK(!cal_nhr_ref_reg_known(0x064, &value));
+  CHECK(!cal_nhr_ref_reg_known(0x030, &value));
+
+  /* Writes: RO and unmapped refused, strobes honoured, CMD3 only through a push */
+  CHECK_EQ(cal_nhr_ref_reg_write(0x000, 0, 0xF), CAL_NHR_RESP_SLVERR);
+  CHECK_EQ(cal_nhr_ref_reg_write(0x600, 0, 0xF), CAL_NHR_RESP_SLVERR);
+  CHECK_EQ(cal_nhr_ref_reg_write(0x400, 0, 0xF), CAL_NHR_RESP_SLVERR);
+  CHECK_EQ(cal_nhr_ref_reg_write(0x012, 0xFFFF1234u, 0x1), CAL_NHR_RESP_OKAY);
+  CHECK(cal_nhr_ref_reg_known(0x010, &value) && value == 0x8834u);
+  CHECK_EQ(cal_nhr_ref_reg_write(0x014, 0x9100AAAAu, 0xC), CAL_NHR_RESP_OKAY);
+  CHECK(cal_nhr_ref_reg_known(0x014, &value) && value == 0x91008100u);
+  CHECK_EQ(cal_nhr_ref_reg_write(0x018, 0xFFFFFFE3u, 0xF), CAL_NHR_RESP_OKAY);
+  CHECK(cal_nhr_ref_reg_known(0x018, &value) && value == 0x03u);
+  CHECK_EQ(cal_nhr_ref_reg_write(0x020, 0x11223344u, 0x3), CAL_NHR_RESP_OKAY);
+  CHECK(!cal_nhr_ref_reg_known(0x020, &value));
+  CHECK_EQ(cal_nhr_ref_reg_write(0x020, 0x55667788u, 0xC), CAL_NHR_RESP_OKAY);
+  CHECK(cal_nhr_ref_reg_known(0x020, &value) && value == 0x55663344u);
+  CHECK_EQ(cal_nhr_ref_reg_write(0x02C, 0, 0xF), CAL_NHR_E_ARGUMENT);
+  CHECK_EQ(cal_nhr_ref_reg_write(0x064, 0x2u, 0x1), CAL_NHR_RESP_OKAY);
+  CHECK(cal_nhr_ref_reg_known(0x064, &value) && value == 0x2u);
+
+  /* A push sets the command words, and a refused one leaves CMD3 */
+  CHECK_EQ(push(1, 2, 3, (unsigned)CAL_NHR_OPC_NOP << 28 | 5), 0);
+  CHECK(cal_nhr_ref_reg_known(0x02C, &value) && value == 5);
+  CHECK_EQ(cal_nhr_ref_push(7, 8, 9, 0x6, 1, cycle_now), CAL_NHR_PUSH_SLVERR | CAL_NHR_ERR_PUSH_FULL |
+                                                             CAL_NHR_PUSH_POISONS);
+  CHECK(cal_nhr_ref_reg_known(0x02C, &value) && value == 5);
+  CHECK(cal_nhr_ref_reg_known(0x028, &value) && value == 9);
+  CHECK_EQ(push(1, 2, 3, 0x7), CAL_NHR_PUSH_SLVERR);
+  CHECK(cal_nhr_ref_reg_known(0x02C, &value) && value == 5);
+
+  /* W1C by byte */
+  CHECK_EQ(cal_nhr_ref_reg_write(0x034, 0xFFu, 0xE), CAL_NHR_RESP_OKAY);
+  CHECK_EQ(cal_nhr_ref_err_flags(), CAL_NHR_ERR_PUSH_FULL);
+  CHECK_EQ(cal_nhr_ref_reg_write(0x034, 0x01u, 0x1), CAL_NHR_RESP_OKAY);
+  CHECK_EQ(cal_nhr_ref_err_flags(), 0);
+  CHECK_EQ(stage(NH_ENTRIES, CAL_NHR_SLOT_PATH, 0, 0), CAL_NHR_ERR_REFUSED_POISONED);
+  CHECK_EQ(commit(), CAL_NHR_PUSH_ABORTS);
+  CHECK_EQ(cal_nhr_ref_last_state(), CAL_NHR_STATE_ABORTED);
+
+  /* A reset takes every register back */
+  cal_nhr_ref_init(NH_ENTRIES, BUCKETS, PATHS);
+  CHECK(cal_nhr_ref_reg_known(0x010, &value) && value == 0x8847u);
+  CHECK(!cal_nhr_ref_reg_known(0x02C, &value));
+  CHECK(!cal_nhr_ref_reg_known(0x064, &value));
+}
+
 /* PARSER AND HASH */
 static void test_hash(void) {
   frame_t frame;
@@ -1157,6 +1246,7 @@ int main(int argc, char **argv) {
   test_lengths();
   test_planted();
   test_sticky();
+  test_registers();
 
   printf("%d checks, %d failures\n", checks, failures);
   return failures ? 1 : 0;

@@ -49,6 +49,7 @@ class cal_nhr_tb_env;
   longint reset_release;      // first edge with rst low
   bit beat_at_release;        // the first beat after reset is on the bus as rst falls
   bit release_beat;           // such a beat was put on the bus
+  bit events_in_reset;        // random events keep coming while rst is high
   event reset_done;
 
   // Watchdog
@@ -187,7 +188,8 @@ class cal_nhr_tb_env;
         continue;
       end
       if (reset_left > 0) begin
-        prot.step(cycle, 0, 0);
+        // Events driven at the last reset edge would be taken after it, so they stop one edge early
+        prot.step(cycle, 0, events_in_reset && reset_left > 1);
         reset_left--;
         if (reset_left == 0) begin
           ctl.cb.rst <= 1'b0;

@@ -45,6 +45,16 @@ import "DPI-C" function int cal_nhr_ref_plant_slot(int unsigned nh, int slot, in
 import "DPI-C" function int cal_nhr_ref_plant_bucket(int unsigned bucket, int valid, int unsigned path);
 import "DPI-C" function int cal_nhr_ref_plant_hop(int unsigned path, int backup, int valid, int unsigned group,
                                                   int unsigned adj, int unsigned dest);
+import "DPI-C" function int cal_nhr_ref_reg_access(int unsigned addr);
+import "DPI-C" function int unsigned cal_nhr_ref_reg_fields(int unsigned addr);
+import "DPI-C" function int cal_nhr_ref_reg_known(int unsigned addr, output int unsigned value);
+import "DPI-C" function int cal_nhr_ref_reg_write(int unsigned addr, int unsigned data, int unsigned strb);
+
+// Register access types
+localparam int REF_REG_UNMAPPED = 0;
+localparam int REF_REG_RO = 1;
+localparam int REF_REG_RW = 2;
+localparam int REF_REG_W1C = 3;
 
 // Causes and counters
 localparam int CAUSE_NONE = 0;

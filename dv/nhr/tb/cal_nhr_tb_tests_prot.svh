@@ -227,3 +227,136 @@ class cal_nhr_tb_event_latency_test extends cal_nhr_tb_prot_test;
     env.check_all();
   endtask
 endclass
+
+// COMMITS UNDER EVENTS AND LONG OUTPUT STALLS
+// Each round commits 256 entries that traffic reads, then at once stages some of them again and
+// aborts while the retire pass runs, then commits a small transaction behind it. Protection events
+// and DOWN and UP commands land around the commits, and out_ready is held low for hundreds of
+// cycles at a time. Every frame is checked against its boundary and the protection state.
+class cal_nhr_tb_commit_stall_test extends cal_nhr_tb_prot_test;
+  bit stop_stalls;
+
+  function new(cal_nhr_tb_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void configure();
+    env.generator.max_len = 800;
+    env.driver.gap_percent = 2;
+  endfunction
+
+  task stalls();
+    while (!stop_stalls) begin
+      wait_cycles($urandom_range(300, 50));
+      env.ready.hold_low = 1;
+      wait_cycles($urandom_range(1500, 300));
+      env.ready.hold_low = 0;
+    end
+  endtask
+
+  task events(int count);
+    repeat (count) begin
+      wait_cycles($urandom_range(120));
+      env.prot.fire('{$urandom_range(7), -1, $urandom_range(15), -1});
+    end
+  endtask
+
+  virtual task body();
+    int result;
+    int during_retire = 0;
+    int rounds = 6;
+    build_protected();
+    for (int nh = 1000; nh < 1000 + TRANSACTION_LIMIT; nh++) env.generator.nh_pool.push_back(nh);
+    env.send(8000);
+    fork
+      stalls();
+    join_none
+    for (int round = 0; round < rounds; round++) begin
+      bit [31:0] state;
+      int unsigned txn;
+      longint retired;
+      for (int nh = 0; nh < TRANSACTION_LIMIT; nh++) env.commands.stage(1000 + nh, SLOT_PATH, (nh + round) % 16);
+      fork
+        events(4);
+        begin
+          env.commands.commit(result);
+
+          // The abort lands while the 256 retire writes may still run
+          env.axi.read_ok(REG_LAST_STATE, state);
+          if (state[1:0] == STATE_COMMITTED) during_retire++;
+          for (int nh = 0; nh < 8; nh++) env.commands.stage(1000 + 32 * nh, SLOT_PATH, (nh + round + 5) % 16);
+          env.commands.stage(2000, SLOT_PATH, round % 16);
+          env.commands.abort(result);
+          if (round % 2 == 0) env.commands.down($urandom_range(7));
+          env.commands.stage(1000 + round, SLOT_DROP, 0);
+          txn = cal_nhr_ref_open_id();
+          env.commands.commit(result);
+        end
+      join
+      env.commands.wait_retired(txn, retired);
+      env.commands.check_status();
+
+      // Links repaired before the next round
+      env.commands.clear_flags(0, '1);
+      for (int g = 0; g < 16; g++) if ($urandom_range(3) != 0) env.commands.up(g);
+    end
+    stop_stalls = 1;
+    env.wait_sent();
+    quiet_point();
+    $display("commit_stall: %0d of %0d aborts pushed before the previous commit read RETIRED", during_retire, rounds);
+    require(during_retire > 0, "no abort met a retire pass that was still running");
+    require(env.monitor.stalled > 2000, $sformatf("only %0d cycles with the output held", env.monitor.stalled));
+  endtask
+endclass
+
+// EVENTS DURING RESET
+// Events on every lane while rst is high are ignored: after reset every group is down with no flag
+// and the event counter is zero. Events in the first cycle after reset are taken.
+class cal_nhr_tb_reset_events_test extends cal_nhr_tb_prot_test;
+  function new(cal_nhr_tb_env env);
+    super.new(env);
+  endfunction
+
+  virtual task body();
+    bit [31:0] value;
+    longint unsigned count;
+    for (int round = 0; round < 3; round++) begin
+      int lanes[$] = '{5 + round, 33, 1023 - round, 5 + round};
+      build_protected();
+      env.send(400);
+      wait_accepted(env.scoreboard.frames_in + 100);
+      env.prot.event_per_mille = 700;
+      env.prot.groups.delete();
+      env.events_in_reset = 1;
+      fork
+        env.reset(4 + 4 * round, round % 2);
+        begin
+          @(env.reset_done);
+          env.prot.event_per_mille = 0;
+          env.prot.fire(lanes);
+        end
+      join
+      env.events_in_reset = 0;
+      while (env.prot.busy()) @(env.ctl.cb);
+      require(env.prot.last_event_cycle == env.reset_release + 1,
+              $sformatf("round %0d: the first events after reset were taken at edge %0d, rst fell before edge %0d",
+                        round, env.prot.last_event_cycle, env.reset_release));
+      // The specification bounds a counter's lag only for frames, so the read keeps that distance
+      wait_cycles(11);
+      env.axi.read_counter(COUNT_PROT_EVENT, count);
+      require(count == 4, $sformatf("round %0d: event counter %0d after reset, 4 events since", round, count));
+      for (int w = 0; w < PROT_WINDOWS; w++) begin
+        bit [31:0] expected = 0;
+        foreach (lanes[i]) if (lanes[i] / 32 == w) expected[lanes[i] % 32] = 1'b1;
+        env.axi.read_ok(12'(REG_PROT_FLAGS + 4 * w), value);
+        require(value == expected, $sformatf("round %0d: PROT_FLAGS(%0d) 0x%08h, expected 0x%08h", round, w, value,
+                                             expected));
+        env.axi.read_ok(12'(REG_PROT_DOWN + 4 * w), value);
+        require(value == '1, $sformatf("round %0d: PROT_DOWN(%0d) 0x%08h after reset", round, w, value));
+      end
+      env.sweep();
+      env.wait_sent();
+      quiet_point();
+    end
+  endtask
+endclass

@@ -175,5 +175,11 @@ function automatic cal_nhr_tb_test cal_nhr_tb_create_test(string name, cal_nhr_t
   `CAL_NHR_TB_TEST("config_hash", cal_nhr_tb_config_hash_test)
   `CAL_NHR_TB_TEST("mac_error", cal_nhr_tb_mac_error_test)
   `CAL_NHR_TB_TEST("first_cycle", cal_nhr_tb_first_cycle_test)
+  `CAL_NHR_TB_TEST("regs_map", cal_nhr_tb_regs_map_test)
+  `CAL_NHR_TB_TEST("push_full", cal_nhr_tb_push_full_test)
+  `CAL_NHR_TB_TEST("commit_stall", cal_nhr_tb_commit_stall_test)
+  `CAL_NHR_TB_TEST("reset_events", cal_nhr_tb_reset_events_test)
+  `CAL_NHR_TB_TEST("limit_order", cal_nhr_tb_limit_order_test)
+  `CAL_NHR_TB_TEST("corner_sizes", cal_nhr_tb_corner_sizes_test)
   return null;
 endfunction

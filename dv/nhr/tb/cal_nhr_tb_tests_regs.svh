@@ -484,3 +484,242 @@ class cal_nhr_tb_first_cycle_test extends cal_nhr_tb_test;
     require(env.scoreboard.lost_to_reset > 0, "no reset landed under traffic");
   endtask
 endclass
+
+// REGISTER MAP
+// Every word of the 4 KB space is read and written with random address bits 1:0. Mapped registers
+// answer OKAY and hold their reset values, unmapped ones answer SLVERR and read zero, writes to
+// read-only registers answer SLVERR and change nothing. Read-write registers take byte strobes, W1C
+// registers clear by byte, and write address and data may come in either order.
+class cal_nhr_tb_regs_map_test extends cal_nhr_tb_test;
+  int checked;
+
+  function new(cal_nhr_tb_env env);
+    super.new(env);
+  endfunction
+
+  function bit [11:0] any_low_bits(bit [11:0] addr);
+    return addr | 12'($urandom_range(3));
+  endfunction
+
+  task expect_read(bit [11:0] addr, string what);
+    bit [31:0] value;
+    bit [1:0] resp;
+    int unsigned expected;
+    int access = cal_nhr_ref_reg_access(addr);
+    env.axi.read(any_low_bits(addr), value, resp);
+    checked++;
+    if (access == REF_REG_UNMAPPED) begin
+      require(resp == RESP_SLVERR && value == 0,
+              $sformatf("%s: read of unmapped 0x%03h answered %0d with 0x%08h", what, addr, resp, value));
+      return;
+    end
+    require(resp == RESP_OKAY, $sformatf("%s: read of 0x%03h answered %0d", what, addr, resp));
+    if (cal_nhr_ref_reg_known(addr, expected))
+      require(((value ^ expected) & cal_nhr_ref_reg_fields(addr)) == 0,
+              $sformatf("%s: 0x%03h reads 0x%08h, model 0x%08h", what, addr, value, expected));
+  endtask
+
+  task expect_write(bit [11:0] addr, bit [31:0] data, bit [3:0] strb, string what);
+    bit [1:0] resp;
+    int expected = cal_nhr_ref_reg_write(addr, data, strb);
+    env.axi.write(any_low_bits(addr), data, resp, strb);
+    require(resp == expected, $sformatf("%s: write of 0x%08h strobes %b to 0x%03h answered %0d, model %0d", what,
+                                        data, strb, addr, resp, expected));
+  endtask
+
+  // Every value the model knows, then the views it keeps
+  task expect_all(string what);
+    for (int addr = 0; addr < 'h1000; addr += 4) begin
+      int unsigned expected;
+      if (cal_nhr_ref_reg_access(addr) != REF_REG_UNMAPPED && cal_nhr_ref_reg_known(addr, expected))
+        expect_read(12'(addr), what);
+    end
+    env.check_all();
+  endtask
+
+  // A write whose address and data handshakes come in the given order, some cycles apart
+  task split_write(bit [11:0] addr, bit [31:0] data, bit address_first, int gap, output bit [1:0] resp);
+    int waited = 0;
+    env.axi.lock.get();
+    if (address_first) begin
+      env.axi.vif.master_cb.awvalid <= 1'b1;
+      env.axi.vif.master_cb.awaddr <= addr;
+    end else begin
+      env.axi.vif.master_cb.wvalid <= 1'b1;
+      env.axi.vif.master_cb.wdata <= data;
+      env.axi.vif.master_cb.wstrb <= 4'hF;
+    end
+    do @(env.axi.vif.master_cb);
+    while (!(address_first ? env.axi.vif.master_cb.awvalid && env.axi.vif.master_cb.awready :
+                             env.axi.vif.master_cb.wvalid && env.axi.vif.master_cb.wready) && ++waited < 100);
+    if (address_first) env.axi.vif.master_cb.awvalid <= 1'b0;
+    else env.axi.vif.master_cb.wvalid <= 1'b0;
+    repeat (gap) @(env.axi.vif.master_cb);
+    if (address_first) begin
+      env.axi.vif.master_cb.wvalid <= 1'b1;
+      env.axi.vif.master_cb.wdata <= data;
+      env.axi.vif.master_cb.wstrb <= 4'hF;
+    end else begin
+      env.axi.vif.master_cb.awvalid <= 1'b1;
+      env.axi.vif.master_cb.awaddr <= addr;
+    end
+    do @(env.axi.vif.master_cb);
+    while (!(address_first ? env.axi.vif.master_cb.wvalid && env.axi.vif.master_cb.wready :
+                             env.axi.vif.master_cb.awvalid && env.axi.vif.master_cb.awready) && ++waited < 200);
+    env.axi.vif.master_cb.awvalid <= 1'b0;
+    env.axi.vif.master_cb.wvalid <= 1'b0;
+    env.axi.vif.master_cb.bready <= 1'b1;
+    do @(env.axi.vif.master_cb);
+    while (!(env.axi.vif.master_cb.bvalid && env.axi.vif.master_cb.bready) && ++waited < 300);
+    resp = env.axi.vif.master_cb.bresp;
+    env.axi.vif.master_cb.bready <= 1'b0;
+    env.axi.lock.put();
+    require(waited < 300, $sformatf("write of 0x%03h with %s first got no answer", addr,
+                                    address_first ? "address" : "data"));
+  endtask
+
+  virtual task body();
+    bit [11:0] rw_regs[$] = '{REG_ETYPE, REG_TAG_TYPES, REG_HASH_FIELDS, REG_HASH_SEED, REG_CMD0, REG_CMD1,
+                              REG_CMD2, REG_IRQ_ENABLE};
+    bit [11:0] zero_regs[$] = '{REG_ERR_FLAGS, REG_OPEN_STATUS, REG_LAST_STATE, REG_SEQ_NEXT, REG_STICKY};
+    bit [31:0] value;
+    bit [1:0] resp;
+    int nh = 70;
+    int result;
+    bit [31:0] status;
+
+    // Reset values while the sweep runs
+    env.axi.read_ok(REG_CMD_STATUS, status);
+    require(status[16] && status[4:0] == 0 && !status[8], $sformatf("CMD_STATUS 0x%08h after reset", status));
+    for (int addr = 0; addr < 'h1000; addr += 4)
+      if (cal_nhr_ref_reg_access(addr) != REF_REG_UNMAPPED) expect_read(12'(addr), "after reset");
+    for (int w = 0; w < PROT_WINDOWS; w++) begin
+      env.axi.read_ok(12'(REG_PROT_DOWN + 4 * w), value);
+      require(value == '1, $sformatf("PROT_DOWN(%0d) 0x%08h after reset", w, value));
+      env.axi.read_ok(12'(REG_PROT_FLAGS + 4 * w), value);
+      require(value == 0, $sformatf("PROT_FLAGS(%0d) 0x%08h after reset", w, value));
+    end
+    for (int i = 0; i < COUNTERS; i++) begin
+      longint unsigned count;
+      env.axi.read_counter(i, count);
+      require(count == 0, $sformatf("counter %0d is %0d after reset", i, count));
+    end
+    foreach (zero_regs[i]) begin
+      env.axi.read_ok(zero_regs[i], value);
+      require(value == 0, $sformatf("0x%03h reads 0x%08h after reset", zero_regs[i], value));
+    end
+    env.sweep();
+
+    // Tables and traffic, so that counters, STICKY and flags hold values the writes must not disturb
+    env.write_path(env.random_path(0, 1, 0));
+    env.bring_up('{0});
+    env.commands.stage(nh, SLOT_PATH, 0);
+    env.commands.commit_retire();
+    env.generator.nh_pool = '{nh};
+    env.send(200);
+    for (int f = 0; f < 4; f++) env.send_frame(frame_to(nh + 1));
+    env.prot.fire('{3, 12, 40, -1});
+    quiet_point();
+
+    // Every word read, unmapped ones refused
+    for (int addr = 0; addr < 'h1000; addr += 4) expect_read(12'(addr), "address sweep");
+
+    // Writes to every unmapped and read-only word, under traffic
+    env.send(600);
+    for (int addr = 0; addr < 'h1000; addr += 4) begin
+      int access = cal_nhr_ref_reg_access(addr);
+      if (access == REF_REG_UNMAPPED || access == REF_REG_RO)
+        expect_write(12'(addr), $urandom, 4'($urandom_range(15, 1)), "refused write");
+    end
+    env.wait_sent();
+    quiet_point();
+    expect_all("after refused writes");
+
+    // Read-write registers with random data and strobes
+    for (int round = 0; round < 12; round++)
+      foreach (rw_regs[i]) begin
+        expect_write(rw_regs[i], $urandom, 4'($urandom_range(15)), "strobed write");
+        expect_read(rw_regs[i], $sformatf("strobed write round %0d", round));
+      end
+
+    // Write address and data in either order
+    for (int order = 0; order < 2; order++) begin
+      bit address_first = order == 0;
+      bit [31:0] seed = $urandom;
+      split_write(REG_HASH_SEED, seed, address_first, 3, resp);
+      require(resp == RESP_OKAY, $sformatf("split write answered %0d", resp));
+      void'(cal_nhr_ref_reg_write(REG_HASH_SEED, seed, 4'hF));
+      expect_read(REG_HASH_SEED, address_first ? "address before data" : "data before address");
+    end
+
+    // A read and a write in progress together
+    fork
+      expect_write(REG_CMD1, 32'hA5A5_0F0F, 4'hF, "write beside a read");
+      expect_read(REG_CMD0, "read beside a write");
+    join
+    expect_read(REG_CMD1, "after a read beside a write");
+
+    // Reset values back, then traffic hashed with them
+    expect_write(REG_ETYPE, 32'h8847, 4'hF, "ETYPE back");
+    expect_write(REG_TAG_TYPES, 32'h88A8_8100, 4'hF, "TAG_TYPES back");
+    expect_write(REG_HASH_FIELDS, 32'h1F, 4'hF, "HASH_FIELDS back");
+    expect_write(REG_HASH_SEED, 0, 4'hF, "HASH_SEED back");
+    expect_write(REG_IRQ_ENABLE, 0, 4'hF, "IRQ_ENABLE off");
+
+    // ERR_FLAGS clears by byte: bad opcode, write range, stage range and a poisoned stage
+    env.commands.push(env.commands.opcode_word(9), result);
+    env.commands.push(env.commands.path_word(env.paths, 1, 1, 1, 0, 0, 0, 0, 0), result);
+    env.commands.push(env.commands.stage_word(env.nh_entries, SLOT_PATH, 0), result);
+    env.commands.push(env.commands.stage_word(5, SLOT_PATH, 0), result);
+    env.commands.wait_settled();
+    expect_read(REG_ERR_FLAGS, "flags set");
+    require(cal_nhr_ref_err_flags() == (ERR_BAD_OPCODE | ERR_WRITE_RANGE | ERR_STAGE_RANGE | ERR_REFUSED_POISONED),
+            $sformatf("model ERR_FLAGS 0x%02h", cal_nhr_ref_err_flags()));
+    expect_write(REG_ERR_FLAGS, 32'hFFFF_FFFF, 4'hE, "ERR_FLAGS without byte 0");
+    env.commands.check_status();
+    expect_write(REG_ERR_FLAGS, ERR_BAD_OPCODE, 4'h1, "ERR_FLAGS one bit");
+    env.commands.check_status();
+    expect_write(REG_ERR_FLAGS, 32'hFFFF_FF00, 4'hF, "ERR_FLAGS zero in byte 0");
+    env.commands.check_status();
+    expect_write(REG_ERR_FLAGS, ERR_ALL, 4'h1, "ERR_FLAGS all");
+    env.commands.check_status();
+    env.axi.read_ok(REG_ERR_FLAGS, value);
+    require(value == 0, $sformatf("ERR_FLAGS 0x%02h after clearing all", value));
+    env.commands.abort(result);
+
+    // STICKY clears only with bit 31 strobed
+    for (int f = 0; f < 4; f++) env.send_frame(frame_to(nh + 1));
+    quiet_point();
+    env.axi.read_ok(REG_STICKY, value);
+    require(value == (32'h8000_0000 | CAUSE_NH_MISS), $sformatf("STICKY 0x%08h after NH_MISS frames", value));
+    expect_write(REG_STICKY, 32'h8000_0000, 4'h7, "STICKY without byte 3");
+    env.check_sticky();
+    expect_write(REG_STICKY, 32'h7FFF_FFFF, 4'hF, "STICKY with bit 31 zero");
+    env.check_sticky();
+    expect_write(REG_STICKY, 32'h8000_0000, 4'h8, "STICKY byte 3");
+    env.check_sticky();
+    env.axi.read_ok(REG_STICKY, value);
+    require(value == 0, $sformatf("STICKY 0x%08h after its clear", value));
+
+    // PROT_FLAGS clear by byte; the master tells the model at the clear's edge
+    env.prot.fire('{3, 12, 40, 1023});
+    while (env.prot.busy()) @(env.ctl.cb);
+    env.axi.write(REG_PROT_FLAGS, '1, resp, 4'h0);
+    require(resp == RESP_OKAY, "PROT_FLAGS write without strobes refused");
+    env.axi.write(REG_PROT_FLAGS, '1, resp, 4'h2);
+    require(resp == RESP_OKAY, "PROT_FLAGS write of byte 1 refused");
+    wait_cycles(4);
+    env.commands.check_protection();
+    env.axi.read_ok(REG_PROT_FLAGS, value);
+    require(value == 32'h8, $sformatf("PROT_FLAGS(0) 0x%08h after clearing byte 1 of groups 3 and 12", value));
+    env.axi.write(12'(REG_PROT_FLAGS + 4 * 31), 32'h7FFF_FFFF, resp, 4'hF);
+    wait_cycles(4);
+    env.axi.read_ok(12'(REG_PROT_FLAGS + 4 * 31), value);
+    require(value == 32'h8000_0000, $sformatf("PROT_FLAGS(31) 0x%08h after a clear without bit 31", value));
+
+    env.send(300);
+    quiet_point();
+    expect_all("end");
+    $display("regs_map: %0d register reads checked", checked);
+  endtask
+endclass

@@ -491,3 +491,265 @@ class cal_nhr_tb_planted_test extends cal_nhr_tb_test;
     end
   endtask
 endclass
+
+// FULL COMMAND FIFO
+// Commands wait while the clear sweep runs, so 16 pushes fill the FIFO and the 17th must be refused
+// with SLVERR and ERR_PUSH_FULL. Every later push is refused until the flag is cleared, CMD3 keeps
+// the last accepted command, and the transaction open after the FIFO's last command is poisoned.
+// The first round queues a COMMIT last, so that transaction commits and the next one aborts; the
+// second round, after a reset under traffic, queues only stages, so their own transaction aborts.
+class cal_nhr_tb_push_full_test extends cal_nhr_tb_test;
+  function new(cal_nhr_tb_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void configure();
+    env.generator.max_len = 600;
+    env.commands.allow_full = 1;
+  endfunction
+
+  // The FIFO is full and nothing can leave it while the sweep runs
+  task expect_full(string what);
+    bit [31:0] status;
+    env.axi.read_ok(REG_CMD_STATUS, status);
+    require(status[16] && status[8] && status[4:0] == COMMAND_FIFO_DEPTH,
+            $sformatf("%s: CMD_STATUS 0x%08h, the sweep should hold 16 commands", what, status));
+  endtask
+
+  task refused_push(bit [127:0] word, string what);
+    int result;
+    int unsigned cmd3;
+    bit [31:0] value;
+    void'(cal_nhr_ref_reg_known(REG_CMD3, cmd3));
+    env.commands.push(word, result);
+    require((result & REF_PUSH_SLVERR) != 0, $sformatf("%s: push accepted", what));
+    env.axi.read_ok(REG_CMD3, value);
+    require(value == cmd3, $sformatf("%s: CMD3 0x%08h after a refused push, last accepted 0x%08h", what, value, cmd3));
+  endtask
+
+  // The 17th push and the pushes behind it, then the flag cleared
+  task overflow(string what);
+    int unsigned open_txn = cal_nhr_ref_open_id();
+    bit [31:0] value;
+    expect_full(what);
+    refused_push(env.commands.stage_word(30, SLOT_PATH, 1), {what, ", 17th push"});
+    require(cal_nhr_ref_err_flags() == ERR_PUSH_FULL, $sformatf("%s: model ERR_FLAGS 0x%02h", what,
+                                                                cal_nhr_ref_err_flags()));
+    refused_push(env.commands.opcode_word(OPCODE_NOP), {what, ", NOP behind it"});
+    refused_push(env.commands.opcode_word(OPCODE_COMMIT), {what, ", COMMIT behind it"});
+    env.axi.read_ok(REG_ERR_FLAGS, value);
+    require(value == ERR_PUSH_FULL, $sformatf("%s: ERR_FLAGS 0x%02h", what, value));
+    expect_full({what, ", after the refusals"});
+    env.commands.clear_errors(ERR_PUSH_FULL);
+    require(cal_nhr_ref_open_id() == open_txn, $sformatf("%s: the model ended a transaction", what));
+  endtask
+
+  // The open transaction is poisoned: a stage is refused and COMMIT aborts
+  task poisoned_open(string what);
+    int result;
+    bit [31:0] value;
+    env.commands.wait_settled();
+    env.axi.read_ok(REG_OPEN_STATUS, value);
+    require(value[16], $sformatf("%s: OPEN_STATUS 0x%08h, not poisoned", what, value));
+    env.commands.stage(31, SLOT_PATH, 2);
+    env.commands.expect_errors(ERR_REFUSED_POISONED, {what, ", stage"});
+    env.commands.commit(result);
+    require((result & REF_PUSH_ABORTS) != 0, $sformatf("%s: model commits", what));
+    env.axi.read_ok(REG_LAST_STATE, value);
+    require(value[1:0] == STATE_ABORTED, $sformatf("%s: LAST_STATE %0d after COMMIT", what, value[1:0]));
+  endtask
+
+  virtual task body();
+    int result;
+    int unsigned txn;
+    for (int nh = 20; nh < 40; nh++) env.generator.nh_pool.push_back(nh);
+    env.send(400);
+
+    // Round one: paths, an UP, stages and a COMMIT queued behind the sweep
+    for (int p = 0; p < 4; p++) env.write_path(env.random_path(p, 1, 0));
+    env.commands.up(0);
+    for (int nh = 20; nh < 30; nh++) env.commands.stage(nh, SLOT_PATH, nh % 4);
+    txn = cal_nhr_ref_open_id();
+    env.commands.push(env.commands.opcode_word(OPCODE_COMMIT), result);
+    overflow("round one");
+    env.commands.finish(txn, result);
+    env.sweep();
+    poisoned_open("round one, transaction after the COMMIT");
+    for (int nh = 30; nh < 40; nh++) env.commands.stage(nh, SLOT_PATH, nh % 4);
+    env.commands.commit_retire();
+    env.send(600);
+    env.wait_sent();
+    quiet_point();
+
+    // Round two: a reset under traffic, then only stages queued behind the sweep
+    env.send(2000);
+    wait_accepted(env.scoreboard.frames_in + 200);
+    env.reset(5, 1);
+    for (int nh = 20; nh < 40; nh++) env.generator.nh_pool.push_back(nh);
+    for (int p = 0; p < 4; p++) env.write_path(env.random_path(p, 1, 0));
+    env.commands.up(0);
+    for (int nh = 20; nh < 31; nh++) env.commands.stage(nh, SLOT_PATH, (nh + 1) % 4);
+    overflow("round two");
+    env.sweep();
+    poisoned_open("round two, transaction of the queued stages");
+    for (int nh = 20; nh < 40; nh += 2) env.commands.stage(nh, SLOT_PATH, (nh + 2) % 4);
+    env.commands.commit_retire();
+    env.wait_sent();
+    quiet_point();
+    require(env.scoreboard.drop_causes[CAUSE_NH_MISS] > 0 && env.scoreboard.forwarded > 500,
+            $sformatf("%0d frames forwarded, %0d missed", env.scoreboard.forwarded,
+                      env.scoreboard.drop_causes[CAUSE_NH_MISS]));
+  endtask
+endclass
+
+// REFUSAL ORDER AT THE LIMIT
+// With 256 entries staged, a new next hop past NH_ENTRIES flags ERR_STAGE_RANGE and an invalid slot
+// ERR_STAGE_SLOT, not the limit; a restage with an invalid slot flags ERR_STAGE_SLOT; a valid restage
+// is taken, and only then does a new entry flag the limit. Traffic reads the entries throughout,
+// and a full transaction commits at the end.
+class cal_nhr_tb_limit_order_test extends cal_nhr_tb_test;
+  function new(cal_nhr_tb_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void configure();
+    env.driver.rate_gbps = 200.0;
+  endfunction
+
+  task fill(int first, int offset);
+    for (int nh = first; nh < first + TRANSACTION_LIMIT; nh++) env.commands.stage(nh, SLOT_PATH, (nh + offset) % 16);
+  endtask
+
+  task refused_at_limit(bit [127:0] word, int unsigned flags, string what);
+    int result;
+    bit [31:0] value;
+    fill(0, 1);
+    env.commands.push(word, result);
+    env.commands.push(env.commands.stage_word(3, SLOT_PATH, 4), result);
+    env.commands.expect_errors(flags, what);
+    env.commands.commit(result);
+    require((result & REF_PUSH_ABORTS) != 0, $sformatf("%s: model commits", what));
+    env.axi.read_ok(REG_LAST_STATE, value);
+    require(value[1:0] == STATE_ABORTED, $sformatf("%s: LAST_STATE %0d", what, value[1:0]));
+  endtask
+
+  virtual task body();
+    int result;
+    bit [31:0] value;
+    env.sweep();
+    env.build_tables(16, 0, 0, 8);
+    for (int nh = 0; nh < 300; nh++) env.generator.nh_pool.push_back(nh);
+    env.send(4000);
+
+    refused_at_limit(env.commands.stage_word(env.nh_entries, SLOT_PATH, 1), ERR_STAGE_RANGE | ERR_REFUSED_POISONED,
+                     "new next hop at NH_ENTRIES");
+    refused_at_limit(env.commands.stage_word(TRANSACTION_LIMIT, SLOT_UNDEFINED, 1),
+                     ERR_STAGE_SLOT | ERR_REFUSED_POISONED, "new entry with slot type 3");
+    refused_at_limit(env.commands.stage_word(TRANSACTION_LIMIT + 1, SLOT_GROUP, 4, 3),
+                     ERR_STAGE_SLOT | ERR_REFUSED_POISONED, "new entry with a misaligned group");
+    refused_at_limit(env.commands.stage_word(7, SLOT_PATH, env.paths), ERR_STAGE_SLOT | ERR_REFUSED_POISONED,
+                     "restage with a path at PATHS");
+
+    // A valid restage is taken at the limit, a new entry is not
+    fill(0, 2);
+    env.commands.stage(9, SLOT_DROP, 0);
+    env.commands.expect_errors(0, "restage at the limit");
+    env.commands.stage(TRANSACTION_LIMIT + 2, SLOT_PATH, 0);
+    env.commands.stage(10, SLOT_PATH, 0);
+    env.commands.expect_errors(ERR_STAGE_LIMIT | ERR_REFUSED_POISONED, "new entry past the limit");
+    env.axi.read_ok(REG_OPEN_STATUS, value);
+    require(value[8:0] == TRANSACTION_LIMIT && value[16], $sformatf("OPEN_STATUS 0x%08h", value));
+    env.commands.abort(result);
+
+    fill(TRANSACTION_LIMIT - 100, 3);
+    env.commands.commit_retire();
+    env.wait_sent();
+    env.generator.nh_pool.delete();
+    for (int nh = TRANSACTION_LIMIT - 100; nh < 2 * TRANSACTION_LIMIT - 100; nh++) env.generator.nh_pool.push_back(nh);
+    env.send(800);
+    env.wait_sent();
+    quiet_point();
+    require(env.scoreboard.forwarded >= 800, $sformatf("only %0d frames reached the committed entries",
+                                                       env.scoreboard.forwarded));
+  endtask
+endclass
+
+// TABLES AT THEIR EDGES
+// A group of 2^12 buckets that fills the bucket table, one of a single bucket at its last entry, the
+// last next hop, the last path, the widest destination and adjacency, protection group 1023 as a
+// primary and a DROP slot with every index bit set. Bucket writes end exactly at BUCKETS. Traffic
+// flows through all of them while group 1023 goes down and up.
+class cal_nhr_tb_corner_sizes_test extends cal_nhr_tb_test;
+  function new(cal_nhr_tb_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void configure();
+    env.generator.max_len = 300;
+  endfunction
+
+  virtual task body();
+    int last_nh = env.nh_entries - 1;
+    int last_path = env.paths - 1;
+    int last_bucket = env.buckets - 1;
+    int k_max = 12;
+    int wide = 1 << k_max;
+    cal_nhr_tb_path entry;
+    env.sweep();
+
+    // Paths at both ends, with the last group and the widest fields
+    entry = env.random_path(last_path, 1, 100);
+    entry.primary_group = PROT_GROUPS - 1;
+    entry.primary_dest = 12'hFFF;
+    entry.primary_adj = 16'hFFFF;
+    entry.backup_group = 0;
+    env.write_path(entry);
+    entry = env.random_path(0, 1, 0);
+    entry.primary_dest = 0;
+    entry.primary_adj = 0;
+    env.write_path(entry);
+    entry = env.random_path(1, 1, 100);
+    entry.primary_group = 1;
+    entry.backup_group = PROT_GROUPS - 1;
+    entry.backup_dest = 12'hFFF;
+    entry.backup_adj = 16'hFFFF;
+    env.write_path(entry);
+    env.bring_up('{0, 1, PROT_GROUPS - 1});
+
+    // Every bucket in one group, a few invalid, the last four written by one command
+    for (int first = env.buckets - wide; first < env.buckets; first += 4) begin
+      int targets[$];
+      bit valid[$];
+      for (int i = 0; i < 4; i++) begin
+        targets.push_back((first + i) % 3 == 0 ? last_path : (first + i) % 3 == 1 ? 0 : 1);
+        valid.push_back((first + i) % 97 != 5);
+      end
+      env.commands.buckets(first, targets, valid);
+    end
+    env.commands.buckets(last_bucket, '{last_path}, '{1});
+    env.commands.expect_errors(0, "bucket writes up to BUCKETS");
+
+    env.commands.stage(last_nh, SLOT_GROUP, env.buckets - wide, k_max);
+    env.commands.stage(0, SLOT_GROUP, last_bucket, 0);
+    env.commands.stage(last_nh - 1, SLOT_PATH, last_path);
+    env.commands.stage(1, SLOT_DROP, 16'hFFFF, 15);
+    env.commands.expect_errors(0, "stages at the edges");
+    env.commands.commit_retire();
+    env.generator.nh_pool = '{last_nh, last_nh, last_nh, 0, last_nh - 1, 1};
+    env.send(3000);
+    wait_accepted(800);
+
+    // The last group fails, the backups take over, then the group comes back
+    env.prot.fire('{PROT_GROUPS - 1, -1, -1, PROT_GROUPS - 1});
+    wait_accepted(1600);
+    env.commands.clear_flags(PROT_WINDOWS - 1, 32'h8000_0000);
+    env.commands.up(PROT_GROUPS - 1);
+    wait_accepted(2200);
+    env.commands.down(1);
+    env.wait_sent();
+    quiet_point();
+    require(env.scoreboard.backups > 0, "no frame took a backup");
+    require(env.scoreboard.drop_causes[CAUSE_BUCKET_INVALID] > 0, "no frame met an invalid bucket of the wide group");
+    require(env.scoreboard.drop_causes[CAUSE_NH_MISS] > 0, "no frame met the DROP slot");
+  endtask
+endclass
