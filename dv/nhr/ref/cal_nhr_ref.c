@@ -9,6 +9,8 @@
 #define WINDOW_BYTES 96
 #define STORED_BYTES 16384 /* frame bytes kept for the key line, the hash needs 96 */
 #define GROUPS 1024
+#define CMD_FIFO_DEPTH 16
+#define CMD_LEVEL_EXCESS 15
 #define TXN_ENTRY_LIMIT 256
 #define K_MAX 12
 #define CRC_POLY 0x04C11DB7u
@@ -842,6 +844,16 @@ void cal_nhr_ref_settle(unsigned cycle) {
   }
   m.pending_count = 0;
   up_unsure_update();
+}
+
+/* CMD_STATUS LEVEL */
+/* A level counts only commands pushed since the level last read zero, and can exceed the FIFO
+   depth by at most 15 while writes wait to report landing. */
+unsigned cal_nhr_ref_level_max(void) {
+  unsigned settled = m.settle_count > 0 ? m.settles[m.settle_count - 1].serial_limit - 1 : 0;
+  unsigned open = m.serial - settled;
+
+  return open < CMD_FIFO_DEPTH + CMD_LEVEL_EXCESS ? open : CMD_FIFO_DEPTH + CMD_LEVEL_EXCESS;
 }
 
 static int commit_by_id(unsigned txn_id) {

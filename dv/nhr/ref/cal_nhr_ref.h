@@ -94,6 +94,7 @@ unsigned cal_nhr_ref_beat(unsigned valid, unsigned start, unsigned end, unsigned
 int cal_nhr_ref_push(unsigned w0, unsigned w1, unsigned w2, unsigned w3, int refused_full,
                      unsigned cycle);
 void cal_nhr_ref_settle(unsigned cycle);
+unsigned cal_nhr_ref_level_max(void);
 int cal_nhr_ref_boundary(unsigned txn_id, unsigned boundary);
 int cal_nhr_ref_retired(unsigned txn_id, unsigned cycle);
 unsigned cal_nhr_ref_err_flags(void);

@@ -1221,6 +1221,33 @@ static int write_keys(const char *in_name, const char *out_name) {
   return 0;
 }
 
+/* CMD_STATUS LEVEL BOUND */
+static void test_level(void) {
+  int i;
+
+  cal_nhr_ref_init(NH_ENTRIES, BUCKETS, PATHS);
+  CHECK_EQ(cal_nhr_ref_level_max(), 0);
+
+  /* Every push counts, NOP and refused commands included, up to the FIFO depth plus 15 */
+  push(0, 0, 0, 0);
+  push(0, 0, 0, 9u << 28);
+  CHECK_EQ(cal_nhr_ref_level_max(), 2);
+  for (i = 0; i < 40; i++) {
+    protection_at(cycle_now + 1, CAL_NHR_OPC_DOWN, (unsigned)i);
+  }
+  CHECK_EQ(cal_nhr_ref_level_max(), 31);
+
+  /* A level of zero starts the count again */
+  cal_nhr_ref_settle(cycle_now + 4);
+  CHECK_EQ(cal_nhr_ref_level_max(), 0);
+  protection_at(cycle_now + 5, CAL_NHR_OPC_DOWN, 3);
+  CHECK_EQ(cal_nhr_ref_level_max(), 1);
+
+  /* A push refused on a full FIFO never enters it */
+  cal_nhr_ref_push(0, 0, 0, (unsigned)CAL_NHR_OPC_DOWN << 28, 1, cycle_now + 6);
+  CHECK_EQ(cal_nhr_ref_level_max(), 1);
+}
+
 int main(int argc, char **argv) {
   if (argc == 4 && strcmp(argv[1], "--keys") == 0) {
     return write_keys(argv[2], argv[3]);
@@ -1247,6 +1274,7 @@ int main(int argc, char **argv) {
   test_planted();
   test_sticky();
   test_registers();
+  test_level();
 
   printf("%d checks, %d failures\n", checks, failures);
   return failures ? 1 : 0;

@@ -102,6 +102,7 @@ package cal_nhr_tb_pkg;
   `include "cal_nhr_tb_tests_bus.svh"
   `include "cal_nhr_tb_tests_measure.svh"
   `include "cal_nhr_tb_tests_regs.svh"
+  `include "cal_nhr_tb_tests_limits.svh"
   `include "cal_nhr_tb_tests_random.svh"
 
 endpackage

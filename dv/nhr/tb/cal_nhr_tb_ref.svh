@@ -8,6 +8,7 @@ import "DPI-C" function int unsigned cal_nhr_ref_beat(int unsigned valid, int un
 import "DPI-C" function int cal_nhr_ref_push(int unsigned w0, int unsigned w1, int unsigned w2,
                                              int unsigned w3, int refused_full, int unsigned cycle);
 import "DPI-C" function void cal_nhr_ref_settle(int unsigned cycle);
+import "DPI-C" function int unsigned cal_nhr_ref_level_max();
 import "DPI-C" function int cal_nhr_ref_boundary(int unsigned txn_id, int unsigned boundary);
 import "DPI-C" function int cal_nhr_ref_retired(int unsigned txn_id, int unsigned cycle);
 import "DPI-C" function int unsigned cal_nhr_ref_err_flags();

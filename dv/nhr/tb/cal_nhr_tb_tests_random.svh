@@ -181,5 +181,12 @@ function automatic cal_nhr_tb_test cal_nhr_tb_create_test(string name, cal_nhr_t
   `CAL_NHR_TB_TEST("reset_events", cal_nhr_tb_reset_events_test)
   `CAL_NHR_TB_TEST("limit_order", cal_nhr_tb_limit_order_test)
   `CAL_NHR_TB_TEST("corner_sizes", cal_nhr_tb_corner_sizes_test)
+  `CAL_NHR_TB_TEST("ready_400g", cal_nhr_tb_ready_400g_test)
+  `CAL_NHR_TB_TEST("limits_fill", cal_nhr_tb_limits_fill_test)
+  `CAL_NHR_TB_TEST("refuse_empty", cal_nhr_tb_refuse_empty_test)
+  `CAL_NHR_TB_TEST("hash_edge", cal_nhr_tb_hash_edge_test)
+  `CAL_NHR_TB_TEST("cmd_level", cal_nhr_tb_cmd_level_test)
+  `CAL_NHR_TB_TEST("prot_level", cal_nhr_tb_prot_level_test)
+  `CAL_NHR_TB_TEST("counter_window", cal_nhr_tb_counter_window_test)
   return null;
 endfunction

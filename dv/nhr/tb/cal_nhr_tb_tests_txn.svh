@@ -494,8 +494,9 @@ endclass
 
 // FULL COMMAND FIFO
 // Commands wait while the clear sweep runs, so 16 pushes fill the FIFO and the 17th must be refused
-// with SLVERR and ERR_PUSH_FULL. Every later push is refused until the flag is cleared, CMD3 keeps
-// the last accepted command, and the transaction open after the FIFO's last command is poisoned.
+// with SLVERR and ERR_PUSH_FULL. Every later push is refused until the flag is cleared, also once
+// the FIFO has room again, CMD3 keeps the last accepted command, and the transaction open after the
+// FIFO's last command is poisoned.
 // The first round queues a COMMIT last, so that transaction commits and the next one aborts; the
 // second round, after a reset under traffic, queues only stages, so their own transaction aborts.
 class cal_nhr_tb_push_full_test extends cal_nhr_tb_test;
@@ -540,8 +541,16 @@ class cal_nhr_tb_push_full_test extends cal_nhr_tb_test;
     env.axi.read_ok(REG_ERR_FLAGS, value);
     require(value == ERR_PUSH_FULL, $sformatf("%s: ERR_FLAGS 0x%02h", what, value));
     expect_full({what, ", after the refusals"});
-    env.commands.clear_errors(ERR_PUSH_FULL);
     require(cal_nhr_ref_open_id() == open_txn, $sformatf("%s: the model ended a transaction", what));
+  endtask
+
+  // Once the sweep has let commands leave, a push with room is still refused until the flag is cleared
+  task refused_with_room(string what);
+    bit [31:0] status;
+    do env.axi.read_ok(REG_CMD_STATUS, status);
+    while (status[8] || status[4:0] >= COMMAND_FIFO_DEPTH);
+    refused_push(env.commands.opcode_word(OPCODE_NOP), {what, ", push with room before the clear"});
+    env.commands.clear_errors(ERR_PUSH_FULL);
   endtask
 
   // The open transaction is poisoned: a stage is refused and COMMIT aborts
@@ -572,8 +581,9 @@ class cal_nhr_tb_push_full_test extends cal_nhr_tb_test;
     txn = cal_nhr_ref_open_id();
     env.commands.push(env.commands.opcode_word(OPCODE_COMMIT), result);
     overflow("round one");
-    env.commands.finish(txn, result);
     env.sweep();
+    refused_with_room("round one");
+    env.commands.finish(txn, result);
     poisoned_open("round one, transaction after the COMMIT");
     for (int nh = 30; nh < 40; nh++) env.commands.stage(nh, SLOT_PATH, nh % 4);
     env.commands.commit_retire();
@@ -591,6 +601,7 @@ class cal_nhr_tb_push_full_test extends cal_nhr_tb_test;
     for (int nh = 20; nh < 31; nh++) env.commands.stage(nh, SLOT_PATH, (nh + 1) % 4);
     overflow("round two");
     env.sweep();
+    refused_with_room("round two");
     poisoned_open("round two, transaction of the queued stages");
     for (int nh = 20; nh < 40; nh += 2) env.commands.stage(nh, SLOT_PATH, (nh + 2) % 4);
     env.commands.commit_retire();
