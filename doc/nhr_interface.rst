@@ -116,7 +116,8 @@ valid segment without ``start`` outside a frame        discarded with every foll
                                                        start (hunting), counted as one contract event
 third or later ``start`` in one beat                   that frame is refused whole as CONTRACT and takes no
                                                        number; its remaining segments are discarded
-start segment with nonzero ``empty`` and no ``end``    refused whole as CONTRACT, takes no number
+start segment with nonzero ``empty`` and no ``end``    refused whole as CONTRACT, takes no number, and its
+                                                       remaining segments are discarded without a count
 ``start`` inside a frame                               the open frame is aborted with cause CONTRACT after its
                                                        last segment, and the new frame begins
 nonzero ``empty`` without ``end`` inside a frame       the open frame is aborted with cause CONTRACT before
@@ -124,9 +125,11 @@ nonzero ``empty`` without ``end`` inside a frame       the open frame is aborted
                                                        checker hunts without further counts
 =====================================================  =========================================================
 
-After reset the checker hunts. An aborted frame whose start has left the output ends with ``error``
-on its last segment sent. The output holds the last segment of an open frame until the frame's next
-segment or its abort arrives, so the traffic manager never sees a frame without an end.
+A segment with nonzero ``empty`` and no ``end`` among the discarded segments of a refused frame counts
+one contract event, and the checker hunts. After reset the checker hunts. An aborted frame whose start
+has left the output ends with ``error`` on its last segment sent. The output holds the last segment of
+an open frame until the frame's next segment or its abort arrives, so the traffic manager never sees a
+frame without an end.
 
 Frames, numbers and windows
 ---------------------------
@@ -144,9 +147,14 @@ frames that start in one beat fall on different sides when their windows complet
 beats. A frame whose window waits for input holds up no commit. ``SEQ_NEXT`` reads the next number to
 be bound.
 
-The resolver holds at most 120 frames (start taken, start not yet sent) and 64 beats of data.
-``in_ready`` is low when either limit could be exceeded by the next beat, so no beat is refused and
-no queue overflows. With ``out_ready`` high and traffic at or below 400 Gb/s ``in_ready`` stays high.
+The resolver holds at most 120 frames and 64 beats of data in front of its output registers. A frame
+counts from the edge that takes its start segment until the output moves the start into its output
+registers or drops the frame, and a beat with data counts from the edge that takes it until the
+output reads it from the data FIFO. ``in_ready`` is low when either limit could be exceeded by the
+next beat, so no beat is refused and no queue overflows. The output holds up to four more frames and
+20 more segments, so between the ports at most 124 frames (start taken, start not yet sent or dropped)
+and 276 segments are held. With ``out_ready`` high and traffic at or below 400 Gb/s ``in_ready`` stays
+high.
 
 Resolution
 ----------
@@ -275,7 +283,8 @@ Transactions
 ------------
 
 Software writes 128-bit commands as ``CMD0`` to ``CMD3``. The write of ``CMD3`` pushes the command into
-the 16-entry command FIFO, and commands execute in order.
+the 16-entry command FIFO, and commands execute in order. Bytes of ``CMD3`` that the write does not
+strobe keep their value from the last accepted push, and a refused push leaves ``CMD3`` unchanged.
 
 =======  =========  ==========================================================================
 opcode   command    effect
@@ -367,6 +376,10 @@ only when every command has taken effect. A command that waits behind a COMMIT w
 COMMIT has latched its boundary, and a STAGE of the next transaction waits until the boundary of the
 last commit has passed.
 
+A command's error flag is set in ``ERR_FLAGS`` in the cycle after the command leaves the ``CMD_STATUS``
+level, so a read whose address is taken after the read that found the command gone shows the flag.
+``ERR_PUSH_FULL`` is set at the edge that raises the refused write's ``BVALID``.
+
 A command pushed while the FIFO is full is refused with SLVERR and sets ``ERR_PUSH_FULL``, the
 transaction open after the FIFO's last command is poisoned, and every later push is refused until
 software clears ``ERR_PUSH_FULL``, as in the engine.
@@ -410,7 +423,8 @@ Counters and STICKY
 -------------------
 
 Counters are 64 bits, count from reset and wrap. A counter includes every frame that ended at the
-output more than 10 cycles before the read.
+output, and every protection event taken at the event port, more than 10 cycles before the read. A
+read is taken at the edge that takes its address.
 
 =====  ============================================================================
 index  counts
@@ -430,7 +444,10 @@ CONTRACT. An aborted frame counts under CONTRACT only, even when part of it was 
 The cause of a frame, whether accepted, refused or aborted, is placed at its start segment, and a
 hunting run at its first segment. Places are ordered by beat and within a beat by segment. A cause
 named at the input is shown only once every frame placed before it has left the output or been
-dropped, so a valid ``STICKY`` does not change until the next clear. After reset ``STICKY`` is clear.
+dropped, so a valid ``STICKY`` does not change until the next clear. A cause is shown to every read
+taken more than 10 cycles after the frame that names it ended at the output, or, for a cause named at
+the input, after its segment was taken and every frame placed before it had ended. After reset
+``STICKY`` is clear.
 
 Registers
 ---------
@@ -438,7 +455,10 @@ Registers
 The AXI4-Lite slave follows the engine's conventions: 32-bit data, a 4 KB space, SLVERR for unmapped
 addresses and for writes to read-only registers (such a read returns zero), byte strobes honoured for
 read-write registers, W1C flags per byte, a flag set in the cycle of its clear stays set, address bits
-1:0 and the protection fields ignored, one write and one read in progress at a time.
+1:0 and the protection fields ignored, one write and one read in progress at a time. Bits without a
+field read zero and ignore writes. A clear of ``ERR_FLAGS`` takes effect at the edge that raises the
+write's ``BVALID``, and a clear of ``STICKY`` one edge later, as for the event flags. A ``STICKY`` cause
+taken at the edge of its clear is kept.
 
 =======  ==================  ======  =========================================================================
 offset   name                access  fields
@@ -453,10 +473,10 @@ offset   name                access  fields
 0x014    TAG_TYPES           RW      [15:0] tag type 0, reset 0x8100; [31:16] tag type 1, reset 0x88A8
 0x018    HASH_FIELDS         RW      [4:0] field groups, reset 0x1F
 0x01C    HASH_SEED           RW      CRC start value, reset 0
-0x020    CMD0                RW      command bits 31:0
-0x024    CMD1                RW      command bits 63:32
-0x028    CMD2                RW      command bits 95:64
-0x02C    CMD3                RW      command bits 127:96, a write pushes the command
+0x020    CMD0                RW      command bits 31:0, reset 0
+0x024    CMD1                RW      command bits 63:32, reset 0
+0x028    CMD2                RW      command bits 95:64, reset 0
+0x02C    CMD3                RW      command bits 127:96, reset 0, a write pushes the command
 0x030    CMD_STATUS          RO      [4:0] FIFO level; [8] full; [16] sweep busy
 0x034    ERR_FLAGS           W1C     sticky error flags, bit positions below
 0x040    OPEN_ID             RO      identifier of the open transaction
@@ -468,7 +488,7 @@ offset   name                access  fields
 0x060    STICKY              W1C     [2:0] first cause since cleared, 0 when clear; [31] valid, write 1
                                      to clear
 0x064    IRQ_ENABLE          RW      [0] raise ``irq`` while STICKY is valid; [1] raise ``irq`` while any
-                                     event flag is set
+                                     event flag is set; reset 0
 0x100    COUNTER_LO(i)       RO      counter i (0 to 10) bits 31:0 at 0x100 + 8i; the read latches 63:32
 0x104    COUNTER_HI(i)       RO      bits 63:32 latched by the last low read of any counter
 0x400    PROT_DOWN(w)        RO      down bits of groups 32w to 32w+31 at 0x400 + 4w, w = 0 to 31

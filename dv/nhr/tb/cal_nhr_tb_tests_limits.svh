@@ -49,11 +49,11 @@ endclass
 // LIMITS IN FLIGHT
 // out_ready is held low until in_ready falls, first with one-segment frames so that the 120-frame
 // limit binds, then with long frames so that the 64-beat limit binds, then under long random stalls.
-// Counted at the ports, frames with their start taken and not yet sent never exceed 120, and
-// segments taken and not yet sent never exceed 64 full beats. Every frame must come out whole.
+// Counted at the ports, frames with their start taken and not yet sent or dropped never exceed 124,
+// and segments taken and not yet sent never exceed 276. Every frame must come out whole.
 class cal_nhr_tb_limits_fill_test extends cal_nhr_tb_test;
-  localparam int FRAME_LIMIT = 120;
-  localparam int BEAT_LIMIT = 64;
+  localparam int FRAME_LIMIT = 124;
+  localparam int SEGMENT_LIMIT = 276;
 
   longint starts_in;
   longint starts_out;
@@ -104,7 +104,7 @@ class cal_nhr_tb_limits_fill_test extends cal_nhr_tb_test;
     $display("limits_fill: %s: %0d frames and %0d segments in flight at most", what, max_frames, max_segments);
     require(env.driver.held_cycles >= held_before + 400, $sformatf("%s: in_ready never fell with the output held", what));
     require(max_frames <= FRAME_LIMIT, $sformatf("%s: %0d frames in flight", what, max_frames));
-    require(max_segments <= 4 * BEAT_LIMIT, $sformatf("%s: %0d segments in flight", what, max_segments));
+    require(max_segments <= SEGMENT_LIMIT, $sformatf("%s: %0d segments in flight", what, max_segments));
     env.ready.hold_low = 0;
     env.wait_sent();
     quiet_point();
@@ -133,7 +133,7 @@ class cal_nhr_tb_limits_fill_test extends cal_nhr_tb_test;
     watching = 0;
     $display("limits_fill: %0d frames and %0d segments in flight at most over the test", max_frames, max_segments);
     require(max_frames <= FRAME_LIMIT, $sformatf("%0d frames in flight", max_frames));
-    require(max_segments <= 4 * BEAT_LIMIT, $sformatf("%0d segments in flight", max_segments));
+    require(max_segments <= SEGMENT_LIMIT, $sformatf("%0d segments in flight", max_segments));
     require(env.scoreboard.forwarded == env.scoreboard.frames_in,
             $sformatf("%0d of %0d frames forwarded", env.scoreboard.forwarded, env.scoreboard.frames_in));
   endtask
