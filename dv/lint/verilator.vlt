@@ -35,8 +35,13 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/nhr/ingress/cal_nhr_ingress_window.sv" -
 // parser's constants are unused there
 lint_off -rule UNUSEDPARAM -file "*rtl/ingress/cal_ingress_pkg.sv"
 
-// The resolver's packages also carry constants for the register header and the testbench
-lint_off -rule UNUSEDPARAM -file "*rtl/nhr/cal_nhr_pkg.sv"
+// The resolver's packages also carry constants for the register header and the testbench.
+// These four are only read there, because the shared sequencer sets the engine's flag bits and
+// the counters take the cause codes.
+lint_off -rule UNUSEDPARAM -file "*rtl/nhr/cal_nhr_pkg.sv" -match "*'NCNT_FORWARDED'*"
+lint_off -rule UNUSEDPARAM -file "*rtl/nhr/cal_nhr_pkg.sv" -match "*'NERR_STAGE_LIMIT'*"
+lint_off -rule UNUSEDPARAM -file "*rtl/nhr/cal_nhr_pkg.sv" -match "*'NERR_REFUSED_POISONED'*"
+lint_off -rule UNUSEDPARAM -file "*rtl/nhr/cal_nhr_pkg.sv" -match "*'NERR_BAD_OPCODE'*"
 lint_off -rule UNUSEDPARAM -file "*rtl/regs/cal_regs_pkg.sv"
 
 // The hash key lists its label lanes from the top of the stack, as the CRC takes them

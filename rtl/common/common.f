@@ -7,3 +7,4 @@ rtl/common/cal_rf_2p_mapped.sv
 rtl/common/cal_rf_2p.sv
 rtl/common/cal_write_slot.sv
 rtl/common/cal_epoch_select.sv
+rtl/common/cal_read_progress.sv

@@ -23,9 +23,6 @@ module cal_lookup_pipe
   localparam logic [TTL_W-1:0] TTL_LAST_HOP = TTL_W'(1);
   // Covers the replica's four cycles from request to response
   localparam int unsigned META_FIFO_DEPTH = 8;
-  localparam logic [SEQ_W-1:0] PIPE_STRIDE = SEQ_W'(2);
-  localparam int unsigned PROGRESS_LOW_W = 6;
-  localparam int unsigned PROGRESS_HIGH_W = SEQ_W - PROGRESS_LOW_W;
   localparam logic [3:0] IP_VERSION_4 = 4'd4;
   localparam logic [3:0] IP_VERSION_6 = 4'd6;
 
@@ -142,28 +139,23 @@ module cal_lookup_pipe
   assign key_pop = lookup.req_valid && lookup.req_ready;
 
   // PROGRESS
-  // The pipe's keys carry every number of its parity in order, so rd_next counts the pops instead
-  // of adding the stride to the FIFO head. Its upper bits move only when the lower bits wrap, at
-  // most once in 32 pops, so their next value is registered ahead and a pop only selects it. That
-  // keeps the request handshake off a 32-bit carry.
-  logic [PROGRESS_HIGH_W-1:0] rd_next_upper;  // upper bits of rd_next plus one
-
+  // The pipe's keys carry every number of its parity in order, so rd_next counts the pops.
   always_ff @(posedge clk) begin
     if (rst) begin
-      key_release   <= 1'b0;
-      rd_next       <= SEQ_W'(PIPE);
-      rd_next_upper <= PROGRESS_HIGH_W'(1);
+      key_release <= 1'b0;
     end else begin
-      key_release   <= key_pop;
-      rd_next_upper <= rd_next[SEQ_W-1:PROGRESS_LOW_W] + 1'b1;
-      if (key_pop) begin
-        rd_next[PROGRESS_LOW_W-1:0] <= rd_next[PROGRESS_LOW_W-1:0] + PROGRESS_LOW_W'(PIPE_STRIDE);
-        if (rd_next[PROGRESS_LOW_W-1:1] == '1) begin
-          rd_next[SEQ_W-1:PROGRESS_LOW_W] <= rd_next_upper;
-        end
-      end
+      key_release <= key_pop;
     end
   end
+
+  cal_read_progress #(
+      .PIPE(PIPE)
+  ) u_progress (
+      .clk    (clk),
+      .rst    (rst),
+      .advance(key_pop),
+      .rd_next(rd_next)
+  );
 
   // META FIFO
 

@@ -7,7 +7,6 @@ package cal_nhr_pkg;
   import cal_pkg::NH_W;
 
   // TABLE SIZES
-  localparam int unsigned NH_ENTRIES_MAX = 65536;
   localparam int unsigned NH_IDX_W = 16;
   localparam int unsigned BUCKET_IDX_W = 16;
   localparam int unsigned PATH_IDX_W = 16;
@@ -31,14 +30,25 @@ package cal_nhr_pkg;
   localparam int unsigned NHR_WINDOW_LEN_W = 7;  // bytes of the window held, 29 to 96
   localparam int unsigned NHR_ENDS = 3;  // frame ends a cycle at the output
 
+  // LOOKUP PIPE STAGES
+  // A replica's write reaches each table in the cycle its issue slot reaches that table's access
+  // stage, where no frame reads. The delays must therefore follow the pipe's stages, and the slot
+  // select register adds one.
+  localparam int unsigned NHR_NH_STAGES = 3;  // access, macro, read data
+  localparam int unsigned NHR_BUCKET_STAGES = 3;
+  localparam int unsigned NHR_PATH_STAGES = 3;
+  localparam int unsigned NHR_BUCKET_DELAY = NHR_NH_STAGES + 1;  // key pop to bucket access
+  localparam int unsigned NHR_PATH_DELAY = NHR_BUCKET_DELAY + NHR_BUCKET_STAGES;
+
   // HASH
   localparam int unsigned HASH_W = 32;
   localparam int unsigned HASH_LABELS = 8;  // label stack depth the hash walks
   localparam int unsigned KEY_W = 512;
   localparam logic [HASH_W-1:0] CRC32_POLY = 32'h04C1_1DB7;
   localparam int unsigned ENTROPY_INDICATOR = 7;
-  localparam logic [15:0] ETYPE_IPV4 = 16'h0800;
-  localparam logic [15:0] ETYPE_IPV6 = 16'h86DD;
+  localparam int unsigned ETYPE_W = 16;
+  localparam logic [ETYPE_W-1:0] ETYPE_IPV4 = 16'h0800;
+  localparam logic [ETYPE_W-1:0] ETYPE_IPV6 = 16'h86DD;
   localparam logic [7:0] PROTO_TCP = 8'd6;
   localparam logic [7:0] PROTO_UDP = 8'd17;
 
@@ -91,6 +101,8 @@ package cal_nhr_pkg;
     logic [PATH_IDX_W-1:0] path;
   } nhr_bucket_t;
 
+  localparam int unsigned NHR_BUCKET_W = $bits(nhr_bucket_t);
+
   typedef struct packed {
     logic               valid;
     logic [GROUP_W-1:0] group;
@@ -141,6 +153,7 @@ package cal_nhr_pkg;
   localparam int unsigned NCNT_PROT_EVENT = 9;
   localparam int unsigned NCNT_CONTRACT_EVENT = 10;
   localparam int unsigned NHR_COUNTERS = 11;
+  localparam int unsigned NHR_INCREMENT_W = 4;  // counter steps a cycle, at most seven on CONTRACT
 
   // FRAME RECORDS
   // Header window of one frame, bound to its number when it completes
@@ -162,6 +175,7 @@ package cal_nhr_pkg;
 
   localparam int unsigned NHR_FRAMES_W = $clog2(NHR_FRAMES_MAX + 1);
   localparam int unsigned NHR_RELEASE_W = 2;  // frame starts leaving the output a cycle, 0 to 2
+  localparam int unsigned NHR_PLACE_W = 11;  // low bits of places and frame numbers compared
 
   // Lookup request into a pipe
   typedef struct packed {
@@ -259,14 +273,14 @@ package cal_nhr_pkg;
 
   typedef logic [127:0] nhr_cmd_t;
 
-  // Error flag bits of ERR_FLAGS
-  localparam int unsigned NERR_PUSH_FULL = 0;
+  // Error flag bits of ERR_FLAGS. The shared sequencer sets the engine's bits.
+  localparam int unsigned NERR_PUSH_FULL = cal_pkg::ERR_PUSH_FULL;
   localparam int unsigned NERR_STAGE_RANGE = 1;
   localparam int unsigned NERR_STAGE_SLOT = 2;
-  localparam int unsigned NERR_STAGE_LIMIT = 3;
-  localparam int unsigned NERR_REFUSED_POISONED = 4;
+  localparam int unsigned NERR_STAGE_LIMIT = cal_pkg::ERR_STAGE_LIMIT;
+  localparam int unsigned NERR_REFUSED_POISONED = cal_pkg::ERR_REFUSED_POISONED;
   localparam int unsigned NERR_WRITE_RANGE = 5;
-  localparam int unsigned NERR_BAD_OPCODE = 6;
+  localparam int unsigned NERR_BAD_OPCODE = cal_pkg::ERR_BAD_OPCODE;
   localparam int unsigned NERR_UP_REFUSED = 7;
   localparam int unsigned NHR_ERR_FLAGS_W = 8;
 

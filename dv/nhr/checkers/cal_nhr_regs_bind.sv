@@ -1,6 +1,6 @@
 // Checker bound into the resolver's register block.
 bind cal_nhr_regs cal_nhr_regs_chk #(
-    .PLACE_W(PLACE_W)
+    .PLACE_W(cal_nhr_pkg::NHR_PLACE_W)
 ) u_regs_chk (
     .clk         (clk),
     .rst         (rst),

@@ -17,6 +17,10 @@ module cal_nhr_replica_chk
     input logic                                   nh_access_read,
     input logic                                   nh_access_ctrl_we,
     input logic [                            1:0] nh_access_slot_we,
+    input logic                                   bucket_read,
+    input logic                                   bucket_write,
+    input logic                                   path_read,
+    input logic                                   path_write,
     input logic                                   bucket_access_read,
     input logic                                   bucket_access_we,
     input logic                                   path_access_read,
@@ -65,6 +69,16 @@ module cal_nhr_replica_chk
   one_slot_written :
   assert property (@(posedge clk) disable iff (rst) !(&nh_access_slot_we))
   else $error("both slot columns written in one cycle");
+
+  // A frame's read reaching an access stage in the cycle of a write would lose its index to the
+  // write, so the write delays must match the pipe's stages.
+  bucket_read_not_with_write :
+  assert property (@(posedge clk) disable iff (rst) !(bucket_read && bucket_write))
+  else $error("bucket read and bucket write at the access stage in one cycle");
+
+  path_read_not_with_write :
+  assert property (@(posedge clk) disable iff (rst) !(path_read && path_write))
+  else $error("path read and path write at the access stage in one cycle");
 
   bucket_port_shared :
   assert property (@(posedge clk) disable iff (rst) !(bucket_access_read && bucket_access_we))

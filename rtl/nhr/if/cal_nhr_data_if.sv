@@ -8,7 +8,25 @@ interface cal_nhr_data_if;
   logic                          pop;
   logic      [NHR_RELEASE_W-1:0] frame_release;  // frame starts sent or dropped this cycle
 
-  modport wr(output valid, output seg, input pop, input frame_release);
-  modport rd(input valid, input seg, output pop, output frame_release);
-  modport mon(input valid, input seg, input pop, input frame_release);
+  // One port per line, which the formatter would pack
+  // verilog_format: off
+  modport wr(
+      output valid,
+      output seg,
+      input pop,
+      input frame_release
+  );
+  modport rd(
+      input valid,
+      input seg,
+      output pop,
+      output frame_release
+  );
+  modport mon(
+      input valid,
+      input seg,
+      input pop,
+      input frame_release
+  );
+  // verilog_format: on
 endinterface

@@ -7,7 +7,22 @@ interface cal_nhr_out_bus_if;
   nhr_meta_t [SEGS-1:0] meta;
   logic                 ready;
 
-  modport src(output seg, output meta, input ready);
-  modport snk(input seg, input meta, output ready);
-  modport mon(input seg, input meta, input ready);
+  // One port per line, which the formatter would pack
+  // verilog_format: off
+  modport src(
+      output seg,
+      output meta,
+      input ready
+  );
+  modport snk(
+      input seg,
+      input meta,
+      output ready
+  );
+  modport mon(
+      input seg,
+      input meta,
+      input ready
+  );
+  // verilog_format: on
 endinterface

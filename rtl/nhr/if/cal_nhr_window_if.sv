@@ -5,7 +5,19 @@ interface cal_nhr_window_if;
   logic        [1:0] valid;  // lane 1 only with lane 0
   nhr_window_t [1:0] window;
 
-  modport src(output valid, output window);
-  modport snk(input valid, input window);
-  modport mon(input valid, input window);
+  // One port per line, which the formatter would pack
+  // verilog_format: off
+  modport src(
+      output valid,
+      output window
+  );
+  modport snk(
+      input valid,
+      input window
+  );
+  modport mon(
+      input valid,
+      input window
+  );
+  // verilog_format: on
 endinterface

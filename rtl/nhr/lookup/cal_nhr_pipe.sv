@@ -22,14 +22,11 @@ module cal_nhr_pipe
 );
 
   localparam int unsigned NIBBLE_W = $clog2(cal_pkg::CTRL_PER_WORD);
-  localparam int unsigned NH_STAGES = 3;  // access, macro, read data
-  localparam int unsigned BUCKET_STAGES = 3;
-  localparam int unsigned PATH_STAGES = 3;
+  localparam int unsigned NH_STAGES = NHR_NH_STAGES;
+  localparam int unsigned BUCKET_STAGES = NHR_BUCKET_STAGES;
+  localparam int unsigned PATH_STAGES = NHR_PATH_STAGES;
   localparam int unsigned KEY_LEVEL_W = $clog2(NHR_KEY_FIFO_DEPTH + 1);
   localparam int unsigned RESULT_LEVEL_W = $clog2(NHR_RESULT_FIFO_DEPTH + 1);
-  localparam int unsigned PROGRESS_LOW_W = 6;
-  localparam int unsigned PROGRESS_HIGH_W = SEQ_W - PROGRESS_LOW_W;
-  localparam logic [SEQ_W-1:0] PIPE_STRIDE = SEQ_W'(2);
 
   // Only the low K_MAX bits of the hash can reach a bucket address
   typedef struct packed {
@@ -322,28 +319,19 @@ module cal_nhr_pipe
   end
 
   // PROGRESS
-  // A frame has completed its path read once its read data is registered. The pipe carries every
-  // number of its parity in order, so rd_next counts those frames. Its upper bits move at most once
-  // in 32 frames, so their next value is registered ahead and the count only selects it.
+  // A frame has completed its path read once its read data is registered
   logic path_done;
-  logic [PROGRESS_HIGH_W-1:0] rd_next_upper;
 
   assign path_done = path_valid[PATH_STAGES-2];
 
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      rd_next       <= SEQ_W'(PIPE);
-      rd_next_upper <= PROGRESS_HIGH_W'(1);
-    end else begin
-      rd_next_upper <= rd_next[SEQ_W-1:PROGRESS_LOW_W] + 1'b1;
-      if (path_done) begin
-        rd_next[PROGRESS_LOW_W-1:0] <= rd_next[PROGRESS_LOW_W-1:0] + PROGRESS_LOW_W'(PIPE_STRIDE);
-        if (rd_next[PROGRESS_LOW_W-1:1] == '1) begin
-          rd_next[SEQ_W-1:PROGRESS_LOW_W] <= rd_next_upper;
-        end
-      end
-    end
-  end
+  cal_read_progress #(
+      .PIPE(PIPE)
+  ) u_progress (
+      .clk    (clk),
+      .rst    (rst),
+      .advance(path_done),
+      .rd_next(rd_next)
+  );
 
   // PROTECTION SELECT
   path_stage_t path_last;

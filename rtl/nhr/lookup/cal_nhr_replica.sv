@@ -34,13 +34,12 @@ module cal_nhr_replica
   localparam int unsigned NIBBLE_W = $clog2(CTRL_PER_WORD);
   localparam int unsigned CTRL_WORDS = NH_ENTRIES / CTRL_PER_WORD;
   localparam int unsigned WR_W = $bits(nhr_wr_t);
-  localparam int unsigned BUCKET_W_DATA = $bits(nhr_bucket_t);
   localparam int unsigned QUEUE_LEVEL_W = $clog2(WRITE_QUEUE_DEPTH + 1);
   localparam int unsigned SLOTS = 2;
   // A write travels in its issue slot and reaches each table when that slot reaches the table's
-  // access stage, where no frame reads. These are the pipe's offsets from the key pop.
-  localparam int unsigned BUCKET_DELAY = 4;
-  localparam int unsigned PATH_DELAY = 7;
+  // access stage, where no frame reads. The access muxes give the write priority.
+  localparam int unsigned BUCKET_DELAY = NHR_BUCKET_DELAY;
+  localparam int unsigned PATH_DELAY = NHR_PATH_DELAY;
 
   typedef struct packed {
     logic [BUCKET_W-1:0] index;
@@ -257,7 +256,7 @@ module cal_nhr_replica
 
   cal_sram_sp #(
       .DEPTH(BUCKETS),
-      .WIDTH(BUCKET_W_DATA)
+      .WIDTH(NHR_BUCKET_W)
   ) u_buckets (
       .clk  (clk),
       .en   (bucket_access_read || bucket_access_we),

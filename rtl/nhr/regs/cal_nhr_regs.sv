@@ -22,16 +22,11 @@ module cal_nhr_regs
   localparam int unsigned ADDR_W = AXI_ADDR_W;
   localparam int unsigned DATA_W = AXI_DATA_W;
   localparam int unsigned CMD_WORDS = 4;
-  localparam int unsigned INC_W = 4;  // at most seven a cycle, on CONTRACT
   localparam int unsigned COUNTER_SEL_LSB = $clog2(NCOUNTER_STRIDE);
   localparam int unsigned COUNTER_SEL_W = $clog2(NHR_COUNTERS);
   localparam int unsigned WINDOW_SEL_LSB = $clog2(NPROT_WINDOW_STRIDE);
   localparam int unsigned WINDOW_SEL_W = $clog2(PROT_WINDOWS);
   localparam int unsigned PROT_EVENTS_W = $clog2(PROT_LANES + 1);
-
-  // Places and frame numbers are compared on their low bits. A pending input cause is ahead of the
-  // frames ended by at most the frames the resolver holds and those in the event stages.
-  localparam int unsigned PLACE_W = 11;
 
   localparam logic [ADDR_W-1:0] COUNTER_END =
       NREG_COUNTER_BASE + ADDR_W'(NHR_COUNTERS * NCOUNTER_STRIDE);
@@ -58,83 +53,85 @@ module cal_nhr_regs
       | (DATA_W'(PATHS_LOG2) << NSIZES_PATHS_LOG2_LSB)
       | (DATA_W'(GROUPS_LOG2) << NSIZES_GROUPS_LOG2_LSB);
 
-  typedef logic [PLACE_W-1:0] place_t;
+  // Places and frame numbers are compared on their low bits. A pending input cause is ahead of the
+  // frames ended by at most the frames the resolver holds and those in the event stages.
+  typedef logic [NHR_PLACE_W-1:0] place_t;
 
   // WRITE CHANNEL
-  logic                                            write_exec;
-  logic     [         ADDR_W-1:0]                  write_addr;
-  logic     [         DATA_W-1:0]                  strobe_mask;
-  logic     [         DATA_W-1:0]                  write_bits;
-  logic                                            write_slverr;
-  logic                                            write_prot_flags;
-  logic                                            push_refuse;
-  logic                                            sticky_clear;
-  logic     [         DATA_W-1:0]                  write_old;
-  logic     [         DATA_W-1:0]                  write_new;
+  logic                                                write_exec;
+  logic     [         ADDR_W-1:0]                      write_addr;
+  logic     [         DATA_W-1:0]                      strobe_mask;
+  logic     [         DATA_W-1:0]                      write_bits;
+  logic                                                write_slverr;
+  logic                                                write_prot_flags;
+  logic                                                push_refuse;
+  logic                                                sticky_clear;
+  logic     [         DATA_W-1:0]                      write_old;
+  logic     [         DATA_W-1:0]                      write_new;
 
   // READ CHANNEL
-  logic     [         ADDR_W-1:0]                  read_addr;
-  logic                                            read_capture;
-  logic     [         DATA_W-1:0]                  read_data;
-  logic                                            read_slverr;
-  logic                                            in_counters;
-  logic                                            in_prot_down;
-  logic                                            in_prot_flags;
-  logic                                            capture_high;
-  logic     [  COUNTER_SEL_W-1:0]                  counter_sel;
-  logic     [      COUNTER_W-1:0]                  counter_value;
-  logic     [         DATA_W-1:0]                  counter_high_q;
-  logic     [   WINDOW_SEL_W-1:0]                  read_window;
-  logic     [         DATA_W-1:0]                  prot_word_q;
+  logic     [         ADDR_W-1:0]                      read_addr;
+  logic                                                read_capture;
+  logic     [         DATA_W-1:0]                      read_data;
+  logic                                                read_slverr;
+  logic                                                in_counters;
+  logic                                                in_prot_down;
+  logic                                                in_prot_flags;
+  logic                                                capture_high;
+  logic     [  COUNTER_SEL_W-1:0]                      counter_sel;
+  logic     [      COUNTER_W-1:0]                      counter_value;
+  logic     [         DATA_W-1:0]                      counter_high_q;
+  logic     [   WINDOW_SEL_W-1:0]                      read_window;
+  logic     [         DATA_W-1:0]                      prot_word_q;
 
   // REGISTERS
-  logic     [               15:0]                  etype_q;
-  logic     [               15:0]                  tag_type0_q;
-  logic     [               15:0]                  tag_type1_q;
-  logic     [  HASH_FIELDS_W-1:0]                  hash_fields_q;
-  logic     [         HASH_W-1:0]                  hash_seed_q;
-  logic     [      CMD_WORDS-1:0]                  write_word;
-  logic                                            write_err;
-  logic     [      CMD_WORDS-1:0][     DATA_W-1:0] cmd_word;
-  logic     [NHR_ERR_FLAGS_W-1:0]                  err_flags_q;
-  logic                                            sticky_clear_q;
-  logic     [  NIRQ_ENABLE_W-1:0]                  irq_enable_q;
-  logic                                            any_flag_q;
-  logic                                            irq_q;
-  logic                                            prot_clear_q;
-  logic     [   WINDOW_SEL_W-1:0]                  prot_window_q;
-  logic     [         DATA_W-1:0]                  prot_mask_q;
-  logic     [         DATA_W-1:0]                  read_view_tag_types;
+  logic     [               15:0]                      etype_q;
+  logic     [               15:0]                      tag_type0_q;
+  logic     [               15:0]                      tag_type1_q;
+  logic     [  HASH_FIELDS_W-1:0]                      hash_fields_q;
+  logic     [         HASH_W-1:0]                      hash_seed_q;
+  logic     [      CMD_WORDS-1:0]                      write_word;
+  logic                                                write_err;
+  logic     [      CMD_WORDS-1:0][         DATA_W-1:0] cmd_word;
+  logic     [NHR_ERR_FLAGS_W-1:0]                      err_flags_q;
+  logic                                                sticky_clear_q;
+  logic     [  NIRQ_ENABLE_W-1:0]                      irq_enable_q;
+  logic                                                any_flag_q;
+  logic                                                irq_q;
+  logic                                                prot_clear_q;
+  logic     [   WINDOW_SEL_W-1:0]                      prot_window_q;
+  logic     [         DATA_W-1:0]                      prot_mask_q;
+  logic     [         DATA_W-1:0]                      read_view_tag_types;
 
   // EVENT STAGE
   // verilator lint_off UNUSEDSIGNAL
   // Only the low bits of a place are compared
-  logic     [          SEQ_W-1:0]                  input_place;
+  logic     [          SEQ_W-1:0]                      input_place;
   // verilator lint_on UNUSEDSIGNAL
-  nhr_end_t [       NHR_ENDS-1:0]                  ends_q;
-  logic     [      REFUSED_W-1:0]                  refused_contract_q;
-  logic     [         RUNS_W-1:0]                  contract_events_q;
-  logic                                            input_valid_q;
-  place_t                                          input_place_q;
-  logic     [  PROT_EVENTS_W-1:0]                  prot_events_q;
+  nhr_end_t [       NHR_ENDS-1:0]                      ends_q;
+  logic     [      REFUSED_W-1:0]                      refused_contract_q;
+  logic     [         RUNS_W-1:0]                      contract_events_q;
+  logic                                                input_valid_q;
+  place_t                                              input_place_q;
+  logic     [  PROT_EVENTS_W-1:0]                      prot_events_q;
 
   // COUNTERS AND STICKY
-  logic     [   NHR_COUNTERS-1:0][      INC_W-1:0] increment;
-  logic     [   NHR_COUNTERS-1:0][      INC_W-1:0] increment_q;
+  logic     [   NHR_COUNTERS-1:0][NHR_INCREMENT_W-1:0] increment;
+  logic     [   NHR_COUNTERS-1:0][NHR_INCREMENT_W-1:0] increment_q;
   // verilator lint_off UNUSEDSIGNAL
   // Read only by the bound checker
-  logic     [   NHR_COUNTERS-1:0][  COUNTER_W-1:0] counter;
-  place_t                                          ended;
-  logic                                            pend_valid;
-  place_t                                          pend_place;
-  logic                                            edit_first;
-  logic                                            take_input;
+  logic     [   NHR_COUNTERS-1:0][      COUNTER_W-1:0] counter;
+  place_t                                              ended;
+  logic                                                pend_valid;
+  place_t                                              pend_place;
+  logic                                                edit_first;
+  logic                                                take_input;
   // verilator lint_on UNUSEDSIGNAL
-  logic     [       NHR_ENDS-1:0]                  end_valid;
-  logic     [       NHR_ENDS-1:0]                  end_named;
-  logic     [       NHR_ENDS-1:0][NHR_CAUSE_W-1:0] end_cause;
-  logic                                            sticky_valid;
-  logic     [    NHR_CAUSE_W-1:0]                  sticky_cause;
+  logic     [       NHR_ENDS-1:0]                      end_valid;
+  logic     [       NHR_ENDS-1:0]                      end_named;
+  logic     [       NHR_ENDS-1:0][    NHR_CAUSE_W-1:0] end_cause;
+  logic                                                sticky_valid;
+  logic     [    NHR_CAUSE_W-1:0]                      sticky_cause;
 
   // AXI4-LITE SLAVE
   cal_axil_slave u_slave (
@@ -303,7 +300,7 @@ module cal_nhr_regs
       refused_contract_q <= events.refused_contract;
       contract_events_q  <= events.contract_events;
       input_valid_q      <= events.input_valid;
-      input_place_q      <= input_place[PLACE_W-1:0];
+      input_place_q      <= input_place[NHR_PLACE_W-1:0];
       prot_events_q      <= prot.events;
     end
   end
@@ -313,17 +310,17 @@ module cal_nhr_regs
     increment = '0;
     for (int i = 0; i < NHR_ENDS; i++) begin
       if (ends_q[i].valid) begin
-        increment[ends_q[i].cause] = increment[ends_q[i].cause] + INC_W'(1);
+        increment[ends_q[i].cause] = increment[ends_q[i].cause] + NHR_INCREMENT_W'(1);
         if (ends_q[i].cause == NCAUSE_NONE) begin
-          increment[NCNT_BACKUP] = increment[NCNT_BACKUP] + INC_W'(ends_q[i].backup);
+          increment[NCNT_BACKUP] = increment[NCNT_BACKUP] + NHR_INCREMENT_W'(ends_q[i].backup);
           increment[NCNT_UPSTREAM_ERROR] =
-              increment[NCNT_UPSTREAM_ERROR] + INC_W'(ends_q[i].mac_error);
+              increment[NCNT_UPSTREAM_ERROR] + NHR_INCREMENT_W'(ends_q[i].mac_error);
         end
       end
     end
-    increment[NCAUSE_CONTRACT] = increment[NCAUSE_CONTRACT] + INC_W'(refused_contract_q);
-    increment[NCNT_PROT_EVENT] = INC_W'(prot_events_q);
-    increment[NCNT_CONTRACT_EVENT] = INC_W'(contract_events_q);
+    increment[NCAUSE_CONTRACT] = increment[NCAUSE_CONTRACT] + NHR_INCREMENT_W'(refused_contract_q);
+    increment[NCNT_PROT_EVENT] = NHR_INCREMENT_W'(prot_events_q);
+    increment[NCNT_CONTRACT_EVENT] = NHR_INCREMENT_W'(contract_events_q);
   end
 
   // COUNTERS
@@ -337,7 +334,7 @@ module cal_nhr_regs
 
   cal_event_counters #(
       .COUNTERS(NHR_COUNTERS),
-      .INC_W   (INC_W),
+      .INC_W   (NHR_INCREMENT_W),
       .CNT_W   (COUNTER_W)
   ) u_counters (
       .clk      (clk),
@@ -360,7 +357,7 @@ module cal_nhr_regs
   cal_sticky_first #(
       .ENDS   (NHR_ENDS),
       .CAUSE_W(NHR_CAUSE_W),
-      .PLACE_W(PLACE_W)
+      .PLACE_W(NHR_PLACE_W)
   ) u_sticky (
       .clk         (clk),
       .rst         (rst),
