@@ -2,11 +2,12 @@
 module cal_nhr_formal_top
   import cal_pkg::*;
   import cal_nhr_pkg::*;
+  import cal_update_states_pkg::*;
 #(
     parameter int unsigned NH_ENTRIES  = 16,
     parameter int unsigned BUCKETS     = 2,
     parameter int unsigned PATHS       = 2,
-    parameter int unsigned LATENCY     = 144,  // numbering to completed path read, assumed
+    parameter int unsigned LATENCY     = 198,  // numbering to completed path read, assumed
     parameter bit          CHECK_ATOMIC = 1'b1,
     parameter bit          CHECK_DRAIN  = 1'b1,
     parameter bit          CHECK_BOUND  = 1'b1,
@@ -64,11 +65,11 @@ module cal_nhr_formal_top
   localparam logic [UNREAD_W-1:0] FRAMES_MAX = UNREAD_W'(NHR_FRAMES_MAX);
   localparam int unsigned WAIT_W = $clog2(LATENCY + 4);
   localparam logic [WAIT_W-1:0] BOUND = WAIT_W'(LATENCY + 2);
-
-  // Commit unit states, as encoded in cal_update_commit
-  localparam logic [1:0] COMMIT_LATCH = 2'd1;
-  localparam logic [1:0] COMMIT_WAIT = 2'd2;
-  localparam logic [1:0] COMMIT_RETIRE = 2'd3;
+  localparam int unsigned WORD_W = INDEX_W - NIBBLE_W;
+  localparam int unsigned CTRL_WORDS = NH_ENTRIES / CTRL_PER_WORD;
+  // The update engine sweeps the control words and its port the buckets and paths, in lockstep
+  // when the three counts are equal.
+  localparam bit SWEEP_LOCKSTEP = (BUCKETS <= CTRL_WORDS) && (PATHS <= CTRL_WORDS);
 
   // RESET
   // The run starts in reset, and reset may come again in any later cycle.
@@ -140,6 +141,69 @@ module cal_nhr_formal_top
     assign commands.cmd = cmd_word;
     assign commands.refused = cmd_push && (cmd_refuse || commands.full) && !rst;
     assign prot.cmd_refused = prot_refused;
+
+    // UPDATE ENGINE PROBES
+    // These are the only names read inside the update engine, so a change of its hierarchy is
+    // followed here alone.
+    logic flip;
+    logic sweeping;
+    logic [1:0] commit_state;
+    logic [SEQ_W-1:0] engine_boundary;
+    logic [1:0] pipe_passed;
+    logic [2:0] seq_state;
+    logic commit_ready;
+    logic [2:0] pass_state;
+    logic pass_abort;
+    logic [2:0] rmw_state;
+    logic [1:0] rmw_op;
+    logic [INDEX_W-1:0] rmw_index;
+    nhr_slot_t rmw_slot;
+    cal_ctrl_word_t rmw_new_word;
+    cal_ctrl_t rmw_new_ctrl;
+    logic rmw_write_needed;
+    logic [ILM_IDX_W-1:0] pending_index;
+    logic pending_ctrl_we;
+    cal_ctrl_word_t pending_ctrl;
+    logic pending_slot_we;
+    logic pending_slot_num;
+    nhr_slot_t pending_slot;
+    logic pending_write;
+    logic [WORD_W-1:0] rmw_sweep_word;
+    cal_ctrl_word_t shadow_word;  // at the watched index
+    cal_ctrl_word_t shadow_rdata;
+    logic port_sweep_run;
+    logic port_sweep_drain;
+    logic [WORD_W-1:0] port_sweep_word;
+
+    assign flip = u_update.flip;
+    assign sweeping = u_update.sweeping;
+    assign commit_state = u_update.u_commit.state;
+    assign engine_boundary = u_update.u_commit.boundary;
+    assign pipe_passed = u_update.u_commit.pipe_passed;
+    assign seq_state = u_update.u_seq.state;
+    assign commit_ready = u_update.u_seq.commit_ready;
+    assign pass_state = u_update.u_pass.state;
+    assign pass_abort = u_update.u_pass.abort_pass;
+    assign rmw_state = u_update.u_rmw.state;
+    assign rmw_op = u_update.u_rmw.op;
+    assign rmw_index = u_update.u_rmw.op_index;
+    assign rmw_slot = u_update.u_rmw.op_slot;
+    assign rmw_new_word = u_update.u_rmw.new_word;
+    assign rmw_new_ctrl = u_update.u_rmw.new_ctrl;
+    assign rmw_write_needed = u_update.u_rmw.write_needed;
+    assign pending_index = u_update.u_rmw.pending.index;
+    assign pending_ctrl_we = u_update.u_rmw.pending.ctrl_we;
+    assign pending_ctrl = u_update.u_rmw.pending.ctrl;
+    assign pending_slot_we = u_update.u_rmw.pending.slot_we;
+    assign pending_slot_num = u_update.u_rmw.pending.slot_num;
+    assign pending_slot = u_update.u_rmw.pending.slot;
+    assign pending_write = u_update.u_rmw.pending_write;
+    assign rmw_sweep_word = u_update.u_rmw.sweep_word;
+    assign shadow_word = u_update.u_rmw.u_shadow.g_flops.store[watch_index[INDEX_W-1:NIBBLE_W]];
+    assign shadow_rdata = u_update.u_rmw.shadow_rdata;
+    assign port_sweep_run = u_update.u_port.sweep_run;
+    assign port_sweep_drain = u_update.u_port.sweep_drain;
+    assign port_sweep_word = WORD_W'(u_update.u_port.sweep_word);
 
     // REPLICAS
     // The atomicity task keeps both replicas with a free read side. The others take free
@@ -263,7 +327,7 @@ module cal_nhr_formal_top
       if (rst) begin
         latch <= 1'b0;
       end else begin
-        latch <= u_update.flip;
+        latch <= flip;
       end
     end
 
@@ -297,15 +361,6 @@ module cal_nhr_formal_top
     always_comb begin
       assume (!watch_read || (watch_live && !wr0.sweep && !rst));
     end
-
-    // ENGINE PROBES
-    logic [1:0] commit_state;
-    logic [SEQ_W-1:0] engine_boundary;
-    logic [1:0] pipe_passed;
-
-    assign commit_state = u_update.u_commit.state;
-    assign engine_boundary = u_update.u_commit.boundary;
-    assign pipe_passed = u_update.u_commit.pipe_passed;
 
     // FRAME ACCOUNTING
     // Each pipe has read every frame of its parity below rd_next and none at or above it.
@@ -369,14 +424,16 @@ module cal_nhr_formal_top
     // BOUNDARY BOUND
     // Every frame completes its path read within LATENCY cycles of its numbering. The frames below
     // a boundary are numbered by the cycle of the flip, so both pipes have read them LATENCY cycles
-    // after it.
+    // after it. LATENCY is the specification's 200 cycles less the two of the registered
+    // comparison, and leaves margin over the 144 cycles that the pipes give and the simulation
+    // checker asserts.
     if (CHECK_BOUND) begin : g_bound
       logic [WAIT_W-1:0] waited;
 
       always_ff @(posedge clk) begin
         if (rst) begin
           waited <= '0;
-        end else if (u_update.flip) begin
+        end else if (flip) begin
           waited <= WAIT_W'(1);
         end else if (commit_state == COMMIT_LATCH || commit_state == COMMIT_WAIT) begin
           if (waited != '1) begin
@@ -421,59 +478,152 @@ module cal_nhr_formal_top
         nhr_slot_t slot;
       } view_t;
 
-      function automatic view_t entry_view(cal_ctrl_word_t ctrl, nhr_slot_t [1:0] slots,
-                                           logic [NIBBLE_W-1:0] nibble, logic epoch_tag);
-        cal_ctrl_t entry;
+      typedef struct packed {
+        cal_ctrl_t       ctrl;
+        nhr_slot_t [1:0] slot;
+      } entry_t;
+
+      function automatic view_t view_of(entry_t entry, logic epoch_tag);
         logic staged;
         view_t view;
-        entry = ctrl[nibble];
-        staged = entry.pend && (entry.tag == epoch_tag);
-        view.hit = staged || entry.live;
-        view.slot = view.hit ? slots[staged ? !entry.sel : entry.sel] : '0;
+        staged = entry.ctrl.pend && (entry.ctrl.tag == epoch_tag);
+        view.hit = staged || entry.ctrl.live;
+        view.slot = view.hit ? entry.slot[staged ? !entry.ctrl.sel : entry.ctrl.sel] : '0;
         return view;
       endfunction
 
-      cal_ctrl_word_t [1:0] ram_ctrl;
-      nhr_slot_t [1:0][1:0] ram_slot;
-      view_t [1:0] old_view;
-      view_t [1:0] new_view;
-      view_t [1:0] now_old;
-      view_t [1:0] now_new;
-      view_t found;
-      view_t expected;
+      // Out-of-range indices are dropped by the replica, so the whole index is compared.
+      function automatic entry_t apply_write(entry_t entry, nhr_wr_t write,
+                                             logic [INDEX_W-1:0] index);
+        entry_t next;
+        next = entry;
+        if (write.ctrl_we && (write.nh_index[NH_IDX_W-1:NIBBLE_W] ==
+                              (NH_IDX_W - NIBBLE_W)'(index[INDEX_W-1:NIBBLE_W]))) begin
+          next.ctrl = write.ctrl[index[NIBBLE_W-1:0]];
+        end
+        if (write.slot_we && (write.nh_index == NH_IDX_W'(index))) begin
+          next.slot[write.slot_num] = write.slot;
+        end
+        return next;
+      endfunction
 
-      logic [INDEX_W-NIBBLE_W-1:0] watch_word;
+      logic [WORD_W-1:0] watch_word;
+      logic [NIBBLE_W-1:0] watch_nibble;
 
       assign watch_word = watch_index[INDEX_W-1:NIBBLE_W];
+      assign watch_nibble = watch_index[NIBBLE_W-1:0];
+
+      // Replica probes
+      localparam int unsigned QUEUE_LEVEL_W = $clog2(WRITE_QUEUE_DEPTH + 1);
+
+      cal_ctrl_word_t [1:0] ram_ctrl;
+      nhr_slot_t [1:0][1:0] ram_slot;
+      logic [1:0] access_ctrl_we;
+      logic [1:0][1:0] access_slot_we;
+      logic [1:0][INDEX_W-1:0] access_index;
+      cal_ctrl_word_t [1:0] access_ctrl;
+      nhr_slot_t [1:0] access_slot;
+      logic [1:0][QUEUE_LEVEL_W-1:0] queue_count;
+      logic [1:0] queue_rd_ptr;
+      logic [1:0] queue_wr_ptr;
+      nhr_wr_t [1:0][1:0] queue_store;
 
       for (genvar r = 0; r < 2; r++) begin : g_ram
         assign ram_ctrl[r] = g_replicas.g_replica[r].u_replica.u_ctrl.g_flops.store[watch_word];
         for (genvar n = 0; n < 2; n++) begin : g_slot
           assign ram_slot[r][n] =
               g_replicas.g_replica[r].u_replica.g_slot[n].u_slot.g_flops.store[watch_index];
+          assign queue_store[r][n] =
+              g_replicas.g_replica[r].u_replica.u_write_queue.store[n];
         end
+        assign access_ctrl_we[r] = g_replicas.g_replica[r].u_replica.nh_access_ctrl_we;
+        assign access_slot_we[r] = g_replicas.g_replica[r].u_replica.nh_access_slot_we;
+        assign access_index[r] = g_replicas.g_replica[r].u_replica.nh_access_index;
+        assign access_ctrl[r] = g_replicas.g_replica[r].u_replica.nh_access_ctrl;
+        assign access_slot[r] = g_replicas.g_replica[r].u_replica.nh_access_slot;
+        assign queue_count[r] = g_replicas.g_replica[r].u_replica.u_write_queue.count;
+        assign queue_rd_ptr[r] = g_replicas.g_replica[r].u_replica.u_write_queue.rd_ptr;
+        assign queue_wr_ptr[r] = g_replicas.g_replica[r].u_replica.u_write_queue.wr_ptr;
       end
+
+      // Watched entry in each replica after each write still on its way: the RAM, then the
+      // access stage, then the queue from its head.
+      entry_t [1:0][3:0] chain;
 
       always_comb begin
         for (int r = 0; r < 2; r++) begin
-          now_old[r] = entry_view(ram_ctrl[r], ram_slot[r], watch_index[NIBBLE_W-1:0], epoch.tag);
-          now_new[r] = entry_view(ram_ctrl[r], ram_slot[r], watch_index[NIBBLE_W-1:0], !epoch.tag);
+          nhr_wr_t access_write;
+          access_write = '0;
+          access_write.nh_index = NH_IDX_W'(access_index[r]);
+          access_write.ctrl_we = access_ctrl_we[r];
+          access_write.ctrl = access_ctrl[r];
+          access_write.slot_we = |access_slot_we[r];
+          access_write.slot_num = access_slot_we[r][1];
+          access_write.slot = access_slot[r];
+          chain[r][0].ctrl = ram_ctrl[r][watch_nibble];
+          chain[r][0].slot = ram_slot[r];
+          chain[r][1] = apply_write(chain[r][0], access_write, watch_index);
+          chain[r][2] = chain[r][1];
+          chain[r][3] = chain[r][1];
+          if (queue_count[r] != '0) begin
+            chain[r][2] = apply_write(chain[r][1], queue_store[r][queue_rd_ptr[r]], watch_index);
+            chain[r][3] = chain[r][2];
+          end
+          if (queue_count[r] == QUEUE_LEVEL_W'(2)) begin
+            chain[r][3] = apply_write(chain[r][2], queue_store[r][!queue_rd_ptr[r]], watch_index);
+          end
         end
       end
+
+      // IMAGE
+      // The watched entry as the engine has handed it to both replicas. Both take the same
+      // writes in the same cycle. Slots are known once written, the control word once swept.
+      entry_t image;
+      logic ctrl_known;
+      logic [1:0] slot_known;
+
+      always_ff @(posedge clk) begin
+        if (rst) begin
+          ctrl_known <= 1'b0;
+          slot_known <= '0;
+        end else if (wr0.valid) begin
+          image <= apply_write(image, wr0.wr, watch_index);
+          if (wr0.wr.ctrl_we && (wr0.wr.nh_index[NH_IDX_W-1:NIBBLE_W] ==
+                                 (NH_IDX_W - NIBBLE_W)'(watch_word))) begin
+            ctrl_known <= 1'b1;
+          end
+          if (wr0.wr.slot_we && (wr0.wr.nh_index == NH_IDX_W'(watch_index))) begin
+            slot_known[wr0.wr.slot_num] <= 1'b1;
+          end
+        end
+      end
+
+      // Slots that the selector or a pending stage points at have been written
+      logic pointed_known;
+
+      assign pointed_known = (!image.ctrl.live || slot_known[image.ctrl.sel]) &&
+          (!image.ctrl.pend || slot_known[!image.ctrl.sel]);
+
+      // VIEWS AT THE FLIP
+      view_t [1:0] old_view;
+      view_t [1:0] new_view;
+      view_t found;
+      view_t expected;
 
       // Before the first commit every entry misses, as the sweep leaves it.
       always_ff @(posedge clk) begin
         if (rst) begin
           old_view <= '0;
           new_view <= '0;
-        end else if (u_update.flip) begin
-          old_view <= now_old;
-          new_view <= now_new;
+        end else if (flip) begin
+          for (int r = 0; r < 2; r++) begin
+            old_view[r] <= view_of(chain[r][0], epoch.tag);
+            new_view[r] <= view_of(chain[r][0], !epoch.tag);
+          end
         end
       end
 
-      assign found = entry_view(ram_ctrl[watch_pipe], ram_slot[watch_pipe],
-                                watch_index[NIBBLE_W-1:0], watch_epoch);
+      assign found = view_of(chain[watch_pipe][0], watch_epoch);
       // In the cycle after the flip every frame still to read was numbered before the boundary.
       assign expected = (watch_below || latch) ? old_view[watch_pipe] : new_view[watch_pipe];
 
@@ -483,11 +633,120 @@ module cal_nhr_formal_top
         end
       end
 
+      // INVARIANTS OF THE REPLICAS
+      for (genvar r = 0; r < 2; r++) begin : g_replica_invariants
+        always_comb begin
+          if (proving) begin
+            queue_bound : assert (queue_count[r] <= QUEUE_LEVEL_W'(WRITE_QUEUE_DEPTH));
+            queue_pointers :
+            assert (queue_wr_ptr[r] == (queue_rd_ptr[r] ^ (queue_count[r] == QUEUE_LEVEL_W'(1))));
+            if (ctrl_known) begin
+              image_ctrl_in_replica : assert (chain[r][3].ctrl == image.ctrl);
+            end
+          end
+        end
+
+        for (genvar n = 0; n < 2; n++) begin : g_slot
+          always_comb begin
+            if (proving && slot_known[n]) begin
+              image_slot_in_replica : assert (chain[r][3].slot[n] == image.slot[n]);
+            end
+          end
+        end
+
+        // No write on its way changes what the committed epoch finds, and none is on its way
+        // while the old epoch can still read.
+        for (genvar k = 0; k < 4; k++) begin : g_chain
+          always_comb begin
+            if (proving && !sweeping) begin
+              new_view_kept : assert (view_of(chain[r][k], epoch.tag) == new_view[r]);
+              if (commit_state == COMMIT_LATCH || commit_state == COMMIT_WAIT) begin
+                old_view_kept : assert (view_of(chain[r][k], !epoch.tag) == old_view[r]);
+              end
+            end
+          end
+        end
+      end
+
+      // INVARIANTS OF THE ENGINE
+      always_comb begin
+        if (proving) begin
+          sweep_image :
+          assert (!sweeping ? ctrl_known :
+              (slot_known == '0 && (!ctrl_known || image.ctrl == '0)));
+          if (!sweeping) begin
+            image_pointed_known : assert (pointed_known);
+          end
+          if (rmw_state == RMW_SWEEP) begin
+            sweep_ahead : assert (ctrl_known == (watch_word < rmw_sweep_word));
+          end
+          if (rmw_state == RMW_DRAIN) begin
+            sweep_drained : assert (ctrl_known);
+          end
+          if (sweeping) begin
+            sweep_alone :
+            assert (seq_state == SEQ_SWEEP && commit_state == COMMIT_IDLE &&
+                pass_state == PASS_IDLE && !commit_ready &&
+                (rmw_state == RMW_SWEEP || rmw_state == RMW_DRAIN) &&
+                old_view == '0 && new_view == '0);
+          end
+          if (ctrl_known) begin
+            shadow_matches : assert (shadow_word[watch_nibble] == image.ctrl);
+          end
+          if ((rmw_state == RMW_MODIFY || rmw_state == RMW_WRITE) &&
+              (rmw_index[INDEX_W-1:NIBBLE_W] == watch_word) && ctrl_known) begin
+            shadow_read_matches : assert (shadow_rdata[watch_nibble] == image.ctrl);
+          end
+          if (rmw_state == RMW_WRITE) begin
+            write_held :
+            assert (pending_ctrl == rmw_new_word && pending_index == ILM_IDX_W'(rmw_index) &&
+                pending_slot_num == !rmw_new_ctrl.sel &&
+                pending_slot_we == (rmw_op == RMW_OP_STAGE) && pending_ctrl_we &&
+                pending_slot == rmw_slot && pending_write == rmw_write_needed);
+          end
+          if (rmw_state == RMW_MODIFY || rmw_state == RMW_WRITE) begin
+            rmw_before_commit : assert (!commit_ready);
+          end
+          if (pass_state != PASS_IDLE) begin
+            pass_owner :
+            assert (pass_abort ? (seq_state == SEQ_ABORT) : (commit_state == COMMIT_RETIRE));
+          end
+          if (commit_ready) begin
+            commit_quiet :
+            assert (seq_state == SEQ_COMMIT && commit_state == COMMIT_IDLE &&
+                rmw_state == RMW_IDLE && pass_state == PASS_IDLE && wr0.idle && wr1.idle);
+          end
+          if (commit_state == COMMIT_LATCH || commit_state == COMMIT_WAIT) begin
+            boundary_quiet :
+            assert (rmw_state == RMW_IDLE && pass_state == PASS_IDLE && !commit_ready);
+          end
+        end
+      end
+
+      if (SWEEP_LOCKSTEP) begin : g_lockstep
+        always_comb begin
+          if (proving) begin
+            sweep_lockstep :
+            assert (port_sweep_run == (rmw_state == RMW_SWEEP) &&
+                port_sweep_drain == (rmw_state == RMW_DRAIN) &&
+                (!port_sweep_run || port_sweep_word == rmw_sweep_word));
+          end
+        end
+      end
+
+      // INVARIANTS OF THE WATCHED FRAME
+      // A frame below the boundary carries the old tag, every other frame the committed one.
+      always_comb begin
+        if (proving && watch_live) begin
+          watch_epoch_held : assert ((watch_epoch != epoch.tag) == (watch_below || latch));
+        end
+      end
+
       // Reach: a frame below a boundary reads old content that differs from the new, and a frame
       // past it reads the new content.
       always_comb begin
         if (checking) begin
-          cover_flip : cover (u_update.flip);
+          cover_flip : cover (flip);
         end
         if (checking && watch_read && old_view[watch_pipe] != new_view[watch_pipe]) begin
           cover_read_old : cover (watch_below);

@@ -4,10 +4,11 @@ bind cal_nhr_top cal_nhr_formal_props_chk #(
 ) u_formal_props_chk (
     .clk          (clk),
     .rst          (rst),
+    // Inside the update engine, the only such names in this file
     .flip         (u_update.flip),
+    .commit_state (u_update.u_commit.state),
     .tag          (epoch.tag),
     .seq_next     (epoch.seq_next),
-    .commit_state (u_update.u_commit.state),
     .last_state   (commands.last_state),
     .last_boundary(commands.last_boundary),
     .wr_valid     (wr0.valid),
