@@ -173,10 +173,10 @@ module cal_formal_content
   logic head_poison;
   logic poison_open;
 
-  assign popping = u_engine.u_fifo.do_pop;
-  assign head = u_engine.head_cmd;
-  assign head_poison = u_engine.head_poison;
-  assign poison_open = u_engine.poison_open;
+  assign popping = u_engine.u_core.u_fifo.do_pop;
+  assign head = u_engine.u_core.head_cmd;
+  assign head_poison = u_engine.u_core.head_poison;
+  assign poison_open = u_engine.u_core.poison_open;
 
   logic model_poisoned;
   logic model_block;
@@ -307,34 +307,34 @@ module cal_formal_content
   logic [LABEL_W-1:0] engine_newest;
   logic [LABEL_W:0] engine_difference;
 
-  assign seq_state = u_engine.u_seq.state;
-  assign rmw_state = u_engine.u_rmw.state;
-  assign rmw_op = u_engine.u_rmw.op;
-  assign rmw_index = u_engine.u_rmw.op_index;
-  assign pass_state = u_engine.u_pass.state;
-  assign commit_state = u_engine.u_commit.state;
+  assign seq_state = u_engine.u_core.u_seq.state;
+  assign rmw_state = u_engine.u_core.u_rmw.state;
+  assign rmw_op = u_engine.u_core.u_rmw.op;
+  assign rmw_index = u_engine.u_core.u_rmw.op_index;
+  assign pass_state = u_engine.u_core.u_pass.state;
+  assign commit_state = u_engine.u_core.u_commit.state;
   assign sweeping = u_engine.sweeping;
   assign rmw_busy = (rmw_state == RMW_MODIFY) || (rmw_state == RMW_WRITE);
   assign open_tag = !committed_tag;
-  assign current = u_engine.u_seq.current;
-  assign log_sel = u_engine.u_seq.log_sel;
-  assign open_count = u_engine.u_seq.open_count;
-  assign retire_log = u_engine.u_commit.retire_log;
-  assign retire_count = u_engine.u_commit.retire_count;
-  assign pass_abort = u_engine.u_pass.abort_pass;
-  assign pass_log = u_engine.u_pass.which_log;
-  assign pass_count = u_engine.u_pass.count;
-  assign pass_issued = u_engine.u_pass.issued;
+  assign current = u_engine.u_core.u_seq.current;
+  assign log_sel = u_engine.u_core.u_seq.log_sel;
+  assign open_count = u_engine.u_core.u_seq.open_count;
+  assign retire_log = u_engine.u_core.u_commit.retire_log;
+  assign retire_count = u_engine.u_core.u_commit.retire_count;
+  assign pass_abort = u_engine.u_core.u_pass.abort_pass;
+  assign pass_log = u_engine.u_core.u_pass.which_log;
+  assign pass_count = u_engine.u_core.u_pass.count;
+  assign pass_issued = u_engine.u_core.u_pass.issued;
   assign engine_newest = u_engine.u_decode.open_block ? u_engine.u_decode.open_base :
-      u_engine.u_commit.epoch_base;
+      u_engine.u_core.u_commit.epoch_base;
   assign engine_difference = {1'b0, current.label} - {1'b0, engine_newest};
 
   for (genvar w = 0; w < CTRL_WORDS; w++) begin : g_shadow
-    assign shadow[w] = u_engine.u_rmw.u_shadow.g_flops.store[w];
+    assign shadow[w] = u_engine.u_core.u_rmw.u_shadow.g_flops.store[w];
 
     always_comb begin
       if (proving && ((rmw_state == RMW_DRAIN) ||
-                       ((rmw_state == RMW_SWEEP) && (WORD_W'(w) < u_engine.u_rmw.sweep_word)))) begin
+                       ((rmw_state == RMW_SWEEP) && (WORD_W'(w) < u_engine.u_core.u_rmw.sweep_word)))) begin
         sweep_shadow : assert (shadow[w] == '0);
       end
     end
@@ -351,8 +351,8 @@ module cal_formal_content
   logic [LOG_READS-1:0][ILM_IDX_W-1:0] log_value;
 
   for (genvar r = 0; r < LOG_READS; r++) begin : g_log
-    assign log_value[r] = log_which[r] ? u_engine.u_log.g_log[1].u_log.g_flops.store[log_entry[r]] :
-        u_engine.u_log.g_log[0].u_log.g_flops.store[log_entry[r]];
+    assign log_value[r] = log_which[r] ? u_engine.u_core.u_log.g_log[1].u_log.g_flops.store[log_entry[r]] :
+        u_engine.u_core.u_log.g_log[0].u_log.g_flops.store[log_entry[r]];
   end
 
   // Entries pending in the open transaction, over the whole shadow
@@ -375,11 +375,11 @@ module cal_formal_content
 
   always_ff @(posedge clk) begin
     for (int e = 0; e < ILM_ENTRIES; e++) begin
-      if (u_engine.log_write && (u_engine.log_write_index == ILM_IDX_W'(e))) begin
-        open_position[e] <= u_engine.log_write_entry;
+      if (u_engine.u_core.log_write && (u_engine.u_core.log_write_index == ILM_IDX_W'(e))) begin
+        open_position[e] <= u_engine.u_core.log_write_entry;
       end
     end
-    if (u_engine.flip) begin
+    if (u_engine.u_core.flip) begin
       retire_position <= open_position;
     end
   end
@@ -420,7 +420,7 @@ module cal_formal_content
         sweep_sequencer :
         assert (seq_state == SEQ_SWEEP && commit_state == COMMIT_IDLE && pass_state == PASS_IDLE &&
             open_count == '0 && !u_engine.u_decode.open_block && !committed_tag && !log_sel &&
-            !u_engine.u_seq.commit_ready);
+            !u_engine.u_core.u_seq.commit_ready);
         sweep_model :
         assert (!model_block && !model_any && !model_watched && !model_committed.live &&
             model_committed_base == '0 && epoch.base == '0);
@@ -429,13 +429,13 @@ module cal_formal_content
         sweep_done : assert (image_ctrl_known);
       end
       if (rmw_state == RMW_SWEEP) begin
-        sweep_ahead : assert (image_ctrl_known == (watch_word < u_engine.u_rmw.sweep_word));
+        sweep_ahead : assert (image_ctrl_known == (watch_word < u_engine.u_core.u_rmw.sweep_word));
       end
       if (seq_state == SEQ_SWEEP && !sweeping) begin
         sweep_left :
         assert (rmw_state == RMW_IDLE && commit_state == COMMIT_IDLE &&
             pass_state == PASS_IDLE && open_count == '0 && !u_engine.u_decode.open_block &&
-            !model_block && !model_any && !model_watched && !u_engine.u_seq.commit_ready);
+            !model_block && !model_any && !model_watched && !u_engine.u_core.u_seq.commit_ready);
       end
       if (rmw_state == RMW_DRAIN) begin
         sweep_drained : assert (image_ctrl_known);
@@ -451,18 +451,19 @@ module cal_formal_content
         shadow_image : assert (shadow_watch == image_ctrl);
       end
       if (rmw_busy) begin
-        shadow_read : assert (u_engine.u_rmw.shadow_rdata == shadow[rmw_index[INDEX_W-1:NIBBLE_W]]);
+        shadow_read :
+        assert (u_engine.u_core.u_rmw.shadow_rdata == shadow[rmw_index[INDEX_W-1:NIBBLE_W]]);
       end
       if (rmw_state == RMW_WRITE) begin
         write_held :
-        assert (u_engine.u_rmw.pending.ctrl == u_engine.u_rmw.new_word &&
-            u_engine.u_rmw.pending.index == ILM_IDX_W'(rmw_index) &&
-            u_engine.u_rmw.pending.slot_num == !u_engine.u_rmw.new_ctrl.sel &&
-            u_engine.u_rmw.pending.slot_we == (rmw_op == RMW_OP_STAGE) &&
-            u_engine.u_rmw.pending.ctrl_we && u_engine.u_rmw.pending.slot == u_engine.u_rmw.op_slot &&
-            u_engine.u_rmw.pending_write == u_engine.u_rmw.write_needed &&
-            u_engine.u_rmw.pending_logged == u_engine.u_rmw.logged &&
-            u_engine.u_rmw.pending_refused == u_engine.u_rmw.refused);
+        assert (u_engine.u_core.u_rmw.pending.ctrl == u_engine.u_core.u_rmw.new_word &&
+            u_engine.u_core.u_rmw.pending.index == ILM_IDX_W'(rmw_index) &&
+            u_engine.u_core.u_rmw.pending.slot_num == !u_engine.u_core.u_rmw.new_ctrl.sel &&
+            u_engine.u_core.u_rmw.pending.slot_we == (rmw_op == RMW_OP_STAGE) &&
+            u_engine.u_core.u_rmw.pending.ctrl_we && u_engine.u_core.u_rmw.pending.slot == u_engine.u_core.u_rmw.op_slot &&
+            u_engine.u_core.u_rmw.pending_write == u_engine.u_core.u_rmw.write_needed &&
+            u_engine.u_core.u_rmw.pending_logged == u_engine.u_core.u_rmw.logged &&
+            u_engine.u_core.u_rmw.pending_refused == u_engine.u_core.u_rmw.refused);
       end
       if (rmw_busy) begin
         rmw_op_valid : assert (rmw_op <= RMW_OP_ABORT);
@@ -470,12 +471,12 @@ module cal_formal_content
 
       // Command FIFO pointers
       fifo_pointers :
-      assert (u_engine.u_fifo.count <= CMD_FIFO_DEPTH && u_engine.u_fifo.write_ptr ==
-          u_engine.u_fifo.read_ptr + CMD_PTR_W'(u_engine.u_fifo.count));
+      assert (u_engine.u_core.u_fifo.count <= CMD_FIFO_DEPTH && u_engine.u_core.u_fifo.write_ptr ==
+          u_engine.u_core.u_fifo.read_ptr + CMD_PTR_W'(u_engine.u_core.u_fifo.count));
 
       // Sequencer against the FIFO head and the open transaction
       if (seq_state != SEQ_SWEEP && seq_state != SEQ_IDLE) begin
-        current_is_head : assert (u_engine.head_valid && current == head);
+        current_is_head : assert (u_engine.u_core.head_valid && current == head);
       end
       if (seq_state == SEQ_DECODE || seq_state == SEQ_CHECK || seq_state == SEQ_STAGE) begin
         newest_held : assert (u_engine.u_decode.newest_base == engine_newest);
@@ -490,21 +491,21 @@ module cal_formal_content
       stage_with_rmw : assert ((seq_state == SEQ_STAGE) == (rmw_busy && rmw_op == RMW_OP_STAGE));
       if (seq_state == SEQ_STAGE) begin
         stage_held :
-        assert (current.opcode == CMD_STAGE && !u_engine.u_seq.open_poisoned &&
+        assert (current.opcode == CMD_STAGE && !u_engine.u_core.u_seq.open_poisoned &&
             !u_engine.u_decode.reserved && !u_engine.u_decode.out_of_block &&
             rmw_index == u_engine.u_decode.stage_index &&
-            u_engine.u_rmw.op_slot == u_engine.u_decode.stage_slot &&
-            u_engine.u_rmw.op_at_limit == (open_count == LIMIT));
+            u_engine.u_core.u_rmw.op_slot == u_engine.u_decode.stage_slot &&
+            u_engine.u_core.u_rmw.op_at_limit == (open_count == LIMIT));
       end
       if (seq_state == SEQ_COMMIT) begin
-        commit_held : assert (current.opcode == CMD_COMMIT && !u_engine.u_seq.open_poisoned);
+        commit_held : assert (current.opcode == CMD_COMMIT && !u_engine.u_core.u_seq.open_poisoned);
       end
       if (seq_state == SEQ_ABORT_WAIT || seq_state == SEQ_ABORT) begin
         abort_held :
         assert (current.opcode == CMD_ABORT ||
-            (current.opcode == CMD_COMMIT && u_engine.u_seq.open_poisoned));
+            (current.opcode == CMD_COMMIT && u_engine.u_core.u_seq.open_poisoned));
       end
-      if (u_engine.u_seq.commit_ready) begin
+      if (u_engine.u_core.u_seq.commit_ready) begin
         commit_ready_quiet :
         assert (seq_state == SEQ_COMMIT && rmw_state == RMW_IDLE && commit_state == COMMIT_IDLE &&
             pass_state == PASS_IDLE);
@@ -512,10 +513,10 @@ module cal_formal_content
 
       // Model against the open transaction
       model_open :
-      assert (model_poisoned == u_engine.u_seq.open_poisoned &&
+      assert (model_poisoned == u_engine.u_core.u_seq.open_poisoned &&
           model_block == u_engine.u_decode.open_block &&
           (!model_block || model_base == u_engine.u_decode.open_base) &&
-          model_any == (open_count != '0) && model_committed_base == u_engine.u_commit.epoch_base);
+          model_any == (open_count != '0) && model_committed_base == u_engine.u_core.u_commit.epoch_base);
       open_count_bound : assert (open_count <= ENTRIES);
       if (seq_state != SEQ_ABORT) begin
         open_count_pending : assert (open_count <= open_pending);
@@ -548,7 +549,8 @@ module cal_formal_content
         pass_fetch : assert (pass_issued == '0 && pass_count != '0);
       end
       if (pass_state == PASS_REQUEST) begin
-        pass_request : assert (pass_issued < pass_count && u_engine.log_read_index == log_value[0]);
+        pass_request :
+        assert (pass_issued < pass_count && u_engine.u_core.log_read_index == log_value[0]);
       end
       pass_with_rmw : assert ((pass_state == PASS_WAIT) == (rmw_busy && rmw_op != RMW_OP_STAGE));
       if (pass_state == PASS_WAIT) begin
@@ -557,13 +559,13 @@ module cal_formal_content
             rmw_op == (pass_abort ? RMW_OP_ABORT : RMW_OP_RETIRE) &&
             rmw_index == log_value[1][INDEX_W-1:0] &&
             (pass_issued == pass_count ||
-             u_engine.log_read_index == log_value[0]));
+             u_engine.u_core.log_read_index == log_value[0]));
       end
       if (pass_state == PASS_DRAIN || pass_state == PASS_DONE) begin
         pass_finished : assert (pass_issued == pass_count);
       end
       if (rmw_busy) begin
-        rmw_before_commit : assert (!u_engine.u_seq.commit_ready);
+        rmw_before_commit : assert (!u_engine.u_core.u_seq.commit_ready);
       end
 
       // The watched entry in the open transaction
@@ -623,11 +625,11 @@ module cal_formal_content
 
   always_comb begin
     if (checking && !sweeping && image_ctrl_known) begin
-      cover_commit_watched : cover (u_engine.flip && model_watched);
+      cover_commit_watched : cover (u_engine.u_core.flip && model_watched);
       cover_retire_write : cover (retire_write);
       cover_fold_write : cover (fold_write);
       cover_abort_write : cover (abort_write);
-      cover_recommit : cover (u_engine.flip && model_watched && model_committed.live);
+      cover_recommit : cover (u_engine.u_core.flip && model_watched && model_committed.live);
     end
   end
 

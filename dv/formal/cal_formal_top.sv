@@ -1003,14 +1003,14 @@ module cal_formal_top
     logic popping;
     logic [CMD_PTR_W-1:0] watch_slot;
 
-    assign popping = g_engine.u_engine.u_fifo.do_pop;
+    assign popping = g_engine.u_engine.u_core.u_fifo.do_pop;
     assign queued = pushed - popped;
     assign ahead = watch_push - popped;
     assign watch_queued = ahead < queued;
     assign watch_newest = watch_queued && (ahead == queued - 1'b1);
     assign watch_leaves = watch_queued && (ahead == '0) && popping;
     assign marked_now = watch_marked || (commands.refused && watch_newest);
-    assign watch_slot = g_engine.u_engine.u_fifo.read_ptr + CMD_PTR_W'(ahead);
+    assign watch_slot = g_engine.u_engine.u_core.u_fifo.read_ptr + CMD_PTR_W'(ahead);
 
     always_ff @(posedge clk) begin
       if (rst) begin
@@ -1035,22 +1035,22 @@ module cal_formal_top
         assert (commands.level == queued[CMD_LEVEL_W-1:0] && queued <= PUSH_W'(CMD_FIFO_DEPTH));
         fifo_full : assert (commands.full == (queued == PUSH_W'(CMD_FIFO_DEPTH)));
         fifo_refused_direct :
-        assert (g_engine.u_engine.poison_open == (commands.refused &&
+        assert (g_engine.u_engine.u_core.poison_open == (commands.refused &&
             ((queued == '0) || ((queued == PUSH_W'(1)) && popping))));
         if (watch_leaves) begin
-          fifo_order : assert (g_engine.u_engine.head_cmd == watch_cmd);
+          fifo_order : assert (g_engine.u_engine.u_core.head_cmd == watch_cmd);
           fifo_refused_poison :
-          assert ((g_engine.u_engine.head_poison || g_engine.u_engine.poison_open) == marked_now);
+          assert ((g_engine.u_engine.u_core.head_poison || g_engine.u_engine.u_core.poison_open) == marked_now);
         end
 
         // Invariants of the FIFO
         fifo_pointers :
-        assert (g_engine.u_engine.u_fifo.write_ptr ==
-            g_engine.u_engine.u_fifo.read_ptr + CMD_PTR_W'(queued));
+        assert (g_engine.u_engine.u_core.u_fifo.write_ptr ==
+            g_engine.u_engine.u_core.u_fifo.read_ptr + CMD_PTR_W'(queued));
         if (watch_queued) begin
           fifo_watch_stored :
-          assert (g_engine.u_engine.u_fifo.u_fifo.store[watch_slot] == watch_cmd &&
-              g_engine.u_engine.u_fifo.poison[watch_slot] == watch_marked);
+          assert (g_engine.u_engine.u_core.u_fifo.u_fifo.store[watch_slot] == watch_cmd &&
+              g_engine.u_engine.u_core.u_fifo.poison[watch_slot] == watch_marked);
         end
       end
     end
@@ -1303,16 +1303,16 @@ module cal_formal_top
     logic [PIPES-1:0] replica_idle;
 
     assign sweeping = g_engine.u_engine.sweeping;
-    assign rmw_state = g_engine.u_engine.u_rmw.state;
-    assign rmw_index = g_engine.u_engine.u_rmw.op_index;
-    assign shadow_word = g_engine.u_engine.u_rmw.u_shadow.g_flops.store[watch_word];
-    assign shadow_rdata = g_engine.u_engine.u_rmw.shadow_rdata;
-    assign stage_open = g_engine.u_engine.stage_open;
-    assign commit_state = g_engine.u_engine.u_commit.state;
-    assign boundary = g_engine.u_engine.u_commit.boundary;
-    assign pipe_passed = g_engine.u_engine.u_commit.pipe_passed;
-    assign commit_ready = g_engine.u_engine.u_seq.commit_ready;
-    assign pass_busy = g_engine.u_engine.pass_busy;
+    assign rmw_state = g_engine.u_engine.u_core.u_rmw.state;
+    assign rmw_index = g_engine.u_engine.u_core.u_rmw.op_index;
+    assign shadow_word = g_engine.u_engine.u_core.u_rmw.u_shadow.g_flops.store[watch_word];
+    assign shadow_rdata = g_engine.u_engine.u_core.u_rmw.shadow_rdata;
+    assign stage_open = g_engine.u_engine.u_core.stage_open;
+    assign commit_state = g_engine.u_engine.u_core.u_commit.state;
+    assign boundary = g_engine.u_engine.u_core.u_commit.boundary;
+    assign pipe_passed = g_engine.u_engine.u_core.u_commit.pipe_passed;
+    assign commit_ready = g_engine.u_engine.u_core.u_seq.commit_ready;
+    assign pass_busy = g_engine.u_engine.u_core.pass_busy;
     assign replica_idle[0] = ilm_wr0.idle;
     assign replica_idle[1] = ilm_wr1.idle;
 
@@ -1490,7 +1490,7 @@ module cal_formal_top
         if (rmw_state == RMW_SWEEP) begin
           sweep_ahead :
           assert (g_image.ctrl_known ==
-              (watch_word < g_engine.u_engine.u_rmw.sweep_word[INDEX_W-NIBBLE_W-1:0]));
+              (watch_word < g_engine.u_engine.u_core.u_rmw.sweep_word[INDEX_W-NIBBLE_W-1:0]));
         end
         if (rmw_state == RMW_DRAIN) begin
           sweep_drained : assert (g_image.ctrl_known);
@@ -1504,22 +1504,22 @@ module cal_formal_top
         end
         if (rmw_state == RMW_WRITE) begin
           write_held :
-          assert (g_engine.u_engine.u_rmw.pending.ctrl == g_engine.u_engine.u_rmw.new_word &&
-              g_engine.u_engine.u_rmw.pending.index[INDEX_W-1:0] == rmw_index &&
-              g_engine.u_engine.u_rmw.pending.slot_num == !g_engine.u_engine.u_rmw.new_ctrl.sel &&
-              g_engine.u_engine.u_rmw.pending.slot_we ==
-                  (g_engine.u_engine.u_rmw.op == RMW_OP_STAGE) &&
-              g_engine.u_engine.u_rmw.pending.ctrl_we &&
-              g_engine.u_engine.u_rmw.pending.slot == g_engine.u_engine.u_rmw.op_slot &&
-              g_engine.u_engine.u_rmw.pending_write == g_engine.u_engine.u_rmw.write_needed);
+          assert (g_engine.u_engine.u_core.u_rmw.pending.ctrl == g_engine.u_engine.u_core.u_rmw.new_word &&
+              g_engine.u_engine.u_core.u_rmw.pending.index[INDEX_W-1:0] == rmw_index &&
+              g_engine.u_engine.u_core.u_rmw.pending.slot_num == !g_engine.u_engine.u_core.u_rmw.new_ctrl.sel &&
+              g_engine.u_engine.u_core.u_rmw.pending.slot_we ==
+                  (g_engine.u_engine.u_core.u_rmw.op == RMW_OP_STAGE) &&
+              g_engine.u_engine.u_core.u_rmw.pending.ctrl_we &&
+              g_engine.u_engine.u_core.u_rmw.pending.slot == g_engine.u_engine.u_core.u_rmw.op_slot &&
+              g_engine.u_engine.u_core.u_rmw.pending_write == g_engine.u_engine.u_core.u_rmw.write_needed);
         end
         if (rmw_state == RMW_MODIFY || rmw_state == RMW_WRITE) begin
           rmw_before_commit : assert (!commit_ready);
         end
-        if (g_engine.u_engine.u_pass.state != PASS_IDLE) begin
+        if (g_engine.u_engine.u_core.u_pass.state != PASS_IDLE) begin
           pass_owner :
-          assert (g_engine.u_engine.u_pass.abort_pass ?
-                      (g_engine.u_engine.u_seq.state == SEQ_ABORT) :
+          assert (g_engine.u_engine.u_core.u_pass.abort_pass ?
+                      (g_engine.u_engine.u_core.u_seq.state == SEQ_ABORT) :
                       (commit_state == COMMIT_RETIRE));
         end
         if (!stage_open) begin

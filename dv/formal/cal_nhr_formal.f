@@ -12,6 +12,7 @@ rtl/update/cal_update_commit.sv
 rtl/update/cal_update_log.sv
 rtl/update/cal_update_pass.sv
 rtl/update/cal_update_rmw.sv
+rtl/update/cal_txn_core.sv
 -f rtl/nhr/update/update.f
 rtl/nhr/lookup/cal_nhr_replica.sv
 rtl/nhr/lookup/cal_nhr_pipe.sv

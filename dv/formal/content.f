@@ -11,6 +11,7 @@ rtl/update/cal_update_commit.sv
 rtl/update/cal_update_log.sv
 rtl/update/cal_update_pass.sv
 rtl/update/cal_update_rmw.sv
+rtl/update/cal_txn_core.sv
 rtl/update/cal_update_engine.sv
 dv/checkers/cal_update_states_pkg.sv
 dv/formal/cal_formal_content.sv

@@ -22,6 +22,7 @@ rtl/update/cal_update_commit.sv
 rtl/update/cal_update_log.sv
 rtl/update/cal_update_pass.sv
 rtl/update/cal_update_rmw.sv
+rtl/update/cal_txn_core.sv
 rtl/exception/cal_event_counters.sv
 rtl/exception/cal_sticky_first.sv
 rtl/regs/cal_regs_pkg.sv

@@ -5,4 +5,5 @@ rtl/update/cal_update_commit.sv
 rtl/update/cal_update_log.sv
 rtl/update/cal_update_pass.sv
 rtl/update/cal_update_rmw.sv
+rtl/update/cal_txn_core.sv
 rtl/update/cal_update_engine.sv

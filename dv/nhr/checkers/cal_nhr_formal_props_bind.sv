@@ -5,8 +5,8 @@ bind cal_nhr_top cal_nhr_formal_props_chk #(
     .clk          (clk),
     .rst          (rst),
     // Inside the update engine, the only such names in this file
-    .flip         (u_update.flip),
-    .commit_state (u_update.u_commit.state),
+    .flip         (u_update.u_core.flip),
+    .commit_state (u_update.u_core.u_commit.state),
     .tag          (epoch.tag),
     .seq_next     (epoch.seq_next),
     .last_state   (commands.last_state),

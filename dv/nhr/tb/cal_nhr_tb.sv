@@ -126,7 +126,7 @@ module cal_nhr_tb
   `CAL_NHR_TB_PLANT(g_plant_bucket1, 1, TABLE_BUCKET, BUCKETS, u_dut.u_lookup.u_pipe1.u_replica.u_buckets)
   `CAL_NHR_TB_PLANT(g_plant_primary1, 1, TABLE_PRIMARY, PATHS, u_dut.u_lookup.u_pipe1.u_replica.u_primary)
   `CAL_NHR_TB_PLANT(g_plant_backup1, 1, TABLE_BACKUP, PATHS, u_dut.u_lookup.u_pipe1.u_replica.u_backup)
-  `CAL_NHR_TB_PLANT(g_plant_shadow, 0, TABLE_SHADOW, NH_ENTRIES / 8, u_dut.u_update.u_rmw.u_shadow)
+  `CAL_NHR_TB_PLANT(g_plant_shadow, 0, TABLE_SHADOW, NH_ENTRIES / 8, u_dut.u_update.u_core.u_rmw.u_shadow)
 `undef CAL_NHR_TB_PLANT
 
   // Checkers bound into the design follow the tables through the commands, which planted content

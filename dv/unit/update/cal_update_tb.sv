@@ -337,7 +337,7 @@ module cal_update_tb;
       end
 
       // COMMAND FIFO HEAD, for the commit latency
-      if (u_dut.pop) begin
+      if (u_dut.u_core.pop) begin
         if (pushed.size() != 0) begin
           if (pushed[0].opcode == CMD_COMMIT) begin
             commit_start = (head_cycle > final_cycle) ? head_cycle : final_cycle;
@@ -346,7 +346,7 @@ module cal_update_tb;
         end
         head_cycle = cycle + 1;
       end
-      if (cmd.push && !u_dut.head_valid) head_cycle = cycle + 1;
+      if (cmd.push && !u_dut.u_core.head_valid) head_cycle = cycle + 1;
 
       // REPLICAS: one lookup or one write each, as the write slot rule allows
       if (sweep) sweep_cycles++;
