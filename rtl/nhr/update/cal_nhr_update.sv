@@ -136,6 +136,7 @@ module cal_nhr_update
       .PATHS     (PATHS)
   ) u_decode (
       .clk          (clk),
+      .rst          (rst),
       .current      (current),
       .decode       (decode),
       .is_nop       (is_nop),

@@ -8,6 +8,7 @@ module cal_nhr_update_decode
     localparam int unsigned INDEX_W = $clog2(NH_ENTRIES)
 ) (
     input logic clk,
+    input logic rst,
 
     // SEQUENCER
     input  nhr_cmd_t                        current,
@@ -101,11 +102,20 @@ module cal_nhr_update_decode
   logic stage_slot_bad;
 
   always_ff @(posedge clk) begin
-    if (decode) begin
+    if (rst) begin
+      stage_range    <= 1'b0;
+      stage_slot_bad <= 1'b0;
+      write_refused  <= 1'b0;
+    end else if (decode) begin
       stage_range    <= range_bad;
       stage_slot_bad <= slot_bad;
-      stage_index    <= stage.nh[INDEX_W-1:0];
       write_refused  <= (stage.opcode == NCMD_BUCKET) ? bucket_bad : path_bad;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (decode) begin
+      stage_index <= stage.nh[INDEX_W-1:0];
     end
   end
 
