@@ -230,6 +230,33 @@ module cal_nhr_formal_props_chk
                 primary_group[p]);
   end
 
+  // COVER
+  // A pipe holds frames from their numbering to their path read.
+  logic [1:0] in_flight;
+  logic plain_live;
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      in_flight[p] = below(rd_next[p], seq_next);
+    end
+  end
+
+  assign plain_live = wr_valid &&
+      (wr.bucket_we && wr.bucket.valid || wr.path_we && wr.path.primary.valid);
+
+  c_commit_in_flight :
+  cover property (@(posedge clk) disable iff (rst) flip && (&in_flight));
+
+  c_event_in_flight :
+  cover property (@(posedge clk) disable iff (rst) (|event_valid) && (&in_flight));
+
+  c_plain_in_flight :
+  cover property (@(posedge clk) disable iff (rst) plain_live && (&in_flight));
+
+  c_backup :
+  cover property (@(posedge clk) disable iff (rst)
+      selecting[0] && result[0].backup || selecting[1] && result[1].backup);
+
   // Boundary bound
   boundary_bound :
   assert property (@(posedge clk) disable iff (rst)

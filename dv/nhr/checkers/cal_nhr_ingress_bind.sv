@@ -12,5 +12,6 @@ bind cal_nhr_ingress cal_nhr_ingress_chk u_chk (
     .window_valid (windows.valid),
     .window       (windows.window),
     .seq_next     (epoch.seq_next),
-    .queue_lost   (u_window.queue_lost)
+    .queue_lost   (u_window.queue_lost),
+    .window_late  (u_window.open_q && u_window.done_valid[0] && !u_window.done_aborted[0])
 );

@@ -19,7 +19,8 @@ module cal_nhr_ingress_chk
     input logic        [      1:0] window_valid,
     input nhr_window_t [      1:0] window,
     input logic        [SEQ_W-1:0] seq_next,
-    input logic                    queue_lost
+    input logic                    queue_lost,
+    input logic                    window_late  // the open window completes in this beat
 );
 
   // INPUT READY
@@ -89,5 +90,28 @@ module cal_nhr_ingress_chk
       {in_ready, wr_valid, rd_valid, window_valid}
   ))
   else $error("unknown ingress control");
+
+  // COVER
+  logic one_segment;
+
+  always_comb begin
+    one_segment = 1'b0;
+    for (int l = 0; l < 2; l++) begin
+      one_segment |= window_valid[l] && !window[l].aborted && 32'(window[l].len) <= SEG_BYTES;
+    end
+  end
+
+  c_one_segment :
+  cover property (@(posedge clk) disable iff (rst) one_segment);
+
+  c_window_late :
+  cover property (@(posedge clk) disable iff (rst) window_late);
+
+  c_window_aborted :
+  cover property (@(posedge clk) disable iff (rst)
+      window_valid[0] && window[0].aborted || window_valid[1] && window[1].aborted);
+
+  c_ready_low :
+  cover property (@(posedge clk) disable iff (rst) !in_ready && $past(in_ready));
 
 endmodule

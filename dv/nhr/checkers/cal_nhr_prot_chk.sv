@@ -23,12 +23,14 @@ module cal_nhr_prot_chk
   localparam int unsigned EVENT_TO_SELECT = 2;
 
   // RESET
+  // Both reset checks start from rst itself, because $past(rst) has no defined value at the first
+  // edge and Verilator then fires them at random.
   reset_all_down :
-  assert property (@(posedge clk) $past(rst) |-> (down_state == '1) && (down == '1))
+  assert property (@(posedge clk) rst |=> (down_state == '1) && (down == '1))
   else $error("a group is up after reset");
 
   reset_flags_clear :
-  assert property (@(posedge clk) $past(rst) |-> flags == '0)
+  assert property (@(posedge clk) rst |=> flags == '0)
   else $error("an event flag is set after reset");
 
   // EVENTS
@@ -137,6 +139,16 @@ module cal_nhr_prot_chk
       clear_vector
   ) & ~flags) == '0)
   else $error("an event flag cleared without a write");
+
+  // COVER
+  c_four_events :
+  cover property (@(posedge clk) disable iff (rst) &prot_valid);
+
+  c_event_meets_command :
+  cover property (@(posedge clk) disable iff (rst) cmd_valid && command_event);
+
+  c_clear_meets_event :
+  cover property (@(posedge clk) disable iff (rst) (clear_vector & event_vector) != '0);
 
   // PIPE COPY
   copy_follows_state :

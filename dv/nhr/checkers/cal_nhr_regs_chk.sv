@@ -60,12 +60,13 @@ module cal_nhr_regs_chk
   localparam int unsigned PLACE_BOUND = NHR_FRAMES_MAX + 4 * NHR_ENDS;
 
   // READY AND INTERRUPT IN RESET
+  // From rst itself, because $past(rst) has no defined value at the first edge
   no_ready_in_reset :
-  assert property (@(posedge clk) $past(rst) |-> !awready && !wready && !arready)
+  assert property (@(posedge clk) rst |=> !awready && !wready && !arready)
   else $error("AXI ready high during reset");
 
   no_irq_in_reset :
-  assert property (@(posedge clk) $past(rst) |-> !irq)
+  assert property (@(posedge clk) rst |=> !irq)
   else $error("irq high during reset");
 
   // SLAVE SIDE
@@ -246,5 +247,8 @@ module cal_nhr_regs_chk
 
   c_refused_push :
   cover property (@(posedge clk) disable iff (rst) refused);
+
+  c_input_cause :
+  cover property (@(posedge clk) disable iff (rst) input_valid);
 
 endmodule

@@ -24,6 +24,8 @@ bind cal_nhr_update cal_nhr_update_chk #(
     .open_poisoned (cmd.open_poisoned),
     .tag           (epoch.tag),
     .flip          (u_core.flip),
+    .abort_start   (u_core.abort_start),
+    .pass_valid    (u_core.pass_valid),
     .retired       (u_core.retired),
     .rmw_idle      (u_core.rmw_idle),
     .last_state    (cmd.last_state),

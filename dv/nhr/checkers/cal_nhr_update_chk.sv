@@ -36,6 +36,8 @@ module cal_nhr_update_chk
     // TRANSACTIONS
     input logic                                    tag,
     input logic                                    flip,
+    input logic                                    abort_start,
+    input logic                                    pass_valid,
     input logic                                    retired,
     input logic                                    rmw_idle,
     input cal_txn_state_e                          last_state,
@@ -286,5 +288,28 @@ module cal_nhr_update_chk
   prot_once :
   assert property (@(posedge clk) disable iff (rst) prot_valid |=> !prot_valid)
   else $error("protection command issued twice");
+
+  // COVER
+  c_push_full :
+  cover property (@(posedge clk) disable iff (rst) full && refused);
+
+  c_limit :
+  cover property (@(posedge clk) disable iff (rst)
+      open_count == LIMIT && $past(open_count) != LIMIT);
+
+  c_limit_refused :
+  cover property (@(posedge clk) disable iff (rst) err_set[NERR_STAGE_LIMIT]);
+
+  c_empty_commit :
+  cover property (@(posedge clk) disable iff (rst) flip && open_count == '0);
+
+  c_abort_pass :
+  cover property (@(posedge clk) disable iff (rst) abort_start && open_count != '0);
+
+  c_stage_in_pass :
+  cover property (@(posedge clk) disable iff (rst) stage_valid && stage_ready && pass_valid);
+
+  c_up_refused :
+  cover property (@(posedge clk) disable iff (rst) prot_valid && prot_up && prot_refused);
 
 endmodule
