@@ -16,6 +16,8 @@ class cal_nhr_tb_axi_master;
   int timeout = 4000;
   longint writes;
   longint reads;
+  longint held_writes;        // responses that waited for bready
+  longint held_reads;         // responses that waited for rready
   longint write_cycle;        // edge of the last write's address and data handshake
   longint read_cycle;         // edge of the last read's data
 
@@ -96,6 +98,8 @@ class cal_nhr_tb_axi_master;
     bit address_done = 0;
     bit data_done = 0;
     int waited = 0;
+    bit held;
+    bit [1:0] held_resp;
     repeat ($urandom_range(max_delay)) @(vif.master_cb);
     vif.master_cb.awvalid <= 1'b1;
     vif.master_cb.awaddr <= addr;
@@ -116,7 +120,16 @@ class cal_nhr_tb_axi_master;
       if (++waited > timeout) hang($sformatf("write of 0x%03h", addr));
     end
     write_cycle = clock.cycle;
-    repeat ($urandom_range(ready_delay)) @(vif.master_cb);
+    held = 0;
+    repeat ($urandom_range(ready_delay)) begin
+      @(vif.master_cb);
+      if (vif.master_cb.bvalid && !held) begin
+        held = 1;
+        held_resp = vif.master_cb.bresp;
+      end else if (held && (!vif.master_cb.bvalid || vif.master_cb.bresp != held_resp)) begin
+        scoreboard.fail($sformatf("write response of 0x%03h dropped or changed before bready", addr));
+      end
+    end
     vif.master_cb.bready <= 1'b1;
     waited = 0;
     do begin
@@ -124,12 +137,19 @@ class cal_nhr_tb_axi_master;
       if (++waited > timeout) hang($sformatf("write response of 0x%03h", addr));
     end while (!(vif.master_cb.bvalid && vif.master_cb.bready));
     resp = vif.master_cb.bresp;
+    if (held) begin
+      held_writes++;
+      if (resp != held_resp) scoreboard.fail($sformatf("write response of 0x%03h changed before bready", addr));
+    end
     vif.master_cb.bready <= 1'b0;
     writes++;
   endtask
 
   task read_raw(bit [11:0] addr, output bit [31:0] data, output bit [1:0] resp);
     int waited = 0;
+    bit held;
+    bit [31:0] held_data;
+    bit [1:0] held_resp;
     repeat ($urandom_range(max_delay)) @(vif.master_cb);
     vif.master_cb.arvalid <= 1'b1;
     vif.master_cb.araddr <= addr;
@@ -139,7 +159,18 @@ class cal_nhr_tb_axi_master;
       if (++waited > timeout) hang($sformatf("read of 0x%03h", addr));
     end while (!(vif.master_cb.arvalid && vif.master_cb.arready));
     vif.master_cb.arvalid <= 1'b0;
-    repeat ($urandom_range(ready_delay)) @(vif.master_cb);
+    held = 0;
+    repeat ($urandom_range(ready_delay)) begin
+      @(vif.master_cb);
+      if (vif.master_cb.rvalid && !held) begin
+        held = 1;
+        held_data = vif.master_cb.rdata;
+        held_resp = vif.master_cb.rresp;
+      end else if (held && (!vif.master_cb.rvalid || vif.master_cb.rdata != held_data
+                            || vif.master_cb.rresp != held_resp)) begin
+        scoreboard.fail($sformatf("read answer of 0x%03h dropped or changed before rready", addr));
+      end
+    end
     vif.master_cb.rready <= 1'b1;
     waited = 0;
     do begin
@@ -148,6 +179,12 @@ class cal_nhr_tb_axi_master;
     end while (!(vif.master_cb.rvalid && vif.master_cb.rready));
     data = vif.master_cb.rdata;
     resp = vif.master_cb.rresp;
+    if (held) begin
+      held_reads++;
+      if (data != held_data || resp != held_resp)
+        scoreboard.fail($sformatf("read of 0x%03h answered 0x%08h/%0d while waiting, 0x%08h/%0d when taken", addr,
+                                  held_data, held_resp, data, resp));
+    end
     read_cycle = clock.cycle;
     vif.master_cb.rready <= 1'b0;
     reads++;

@@ -162,3 +162,177 @@ class cal_nhr_tb_window_test extends cal_nhr_tb_test;
     require(env.driver.straddles > 100, $sformatf("only %0d straddling starts", env.driver.straddles));
   endtask
 endclass
+
+// REFUSED FRAMES THAT RUN ON
+// A third start in segment 2 or 3 is refused while its frame goes on for several segments, now and
+// then with a pause or idle beats, and ends in a later beat, where the next frame starts behind it.
+// In two rounds of three a segment with nonzero empty and no end comes among the discarded
+// segments, which counts one contract event and leaves the rest of the frame to the hunt. Counters
+// and STICKY are read exactly after every round.
+class cal_nhr_tb_refused_tail_test extends cal_nhr_tb_test;
+  longint unsigned drops_before;
+  longint unsigned events_before;
+
+  function new(cal_nhr_tb_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void configure();
+    env.driver.rate_gbps = 0.0;
+  endfunction
+
+  function int pick();
+    return env.generator.nh_pool[$urandom_range(env.generator.nh_pool.size() - 1)];
+  endfunction
+
+  // The model leaves the count of a nonzero empty in a refused frame open, and the specification
+  // counts it, so every open count must have been taken
+  task check_exact(int round, int bad_count);
+    for (int i = 0; i < COUNTERS; i++) begin
+      longint unsigned device;
+      longint unsigned model = {cal_nhr_ref_counter_hi(i), cal_nhr_ref_counter_lo(i)};
+      longint unsigned spread = cal_nhr_ref_counter_spread(i);
+      env.axi.read_counter(i, device);
+      if (i != COUNT_CONTRACT_EVENT)
+        require(spread == 0, $sformatf("round %0d: the model leaves counter %0d open by %0d", round, i, spread));
+      require(device == model + spread, $sformatf("round %0d: counter %0d is %0d, model %0d with %0d open", round, i,
+                                                  device, model, spread));
+      if (i == CAUSE_CONTRACT) begin
+        require(device - drops_before == 1, $sformatf("round %0d: %0d frames counted under CONTRACT, one refused",
+                                                      round, device - drops_before));
+        drops_before = device;
+      end
+      if (i == COUNT_CONTRACT_EVENT) begin
+        require(device - events_before == bad_count, $sformatf("round %0d: %0d contract events, expected %0d", round,
+                                                               device - events_before, bad_count));
+        events_before = device;
+      end
+    end
+  endtask
+
+  virtual task body();
+    bit [31:0] sticky;
+    int bad_rounds = 0;
+    env.sweep();
+    env.build_tables(8, 2, 16, 4, 0, 0);
+    quiet_point();
+    env.clear_sticky();
+    env.axi.read_counter(CAUSE_CONTRACT, drops_before);
+    env.axi.read_counter(COUNT_CONTRACT_EVENT, events_before);
+    for (int round = 0; round < 24; round++) begin
+      bit long_second = round % 2;
+      bit bad = round % 3 != 0;
+      cal_nhr_tb_frame first = frame_to(pick(), $urandom_range(32, 29));
+      cal_nhr_tb_frame second = frame_to(pick(), long_second ? $urandom_range(64, 33) : $urandom_range(32, 29));
+      cal_nhr_tb_frame refused = frame_to(pick(), bad ? $urandom_range(600, 65) : $urandom_range(600, 33));
+      cal_nhr_tb_frame next = frame_to(pick(), $urandom_range(300, 29));
+      first.start_segment = 0;
+      second.start_segment = 1;
+      refused.start_segment = long_second ? 3 : 2;
+      refused.third_start = 1;
+      if (bad) refused.bad_empty_segment = $urandom_range(refused.segments() - 2, 1);
+      if (round % 4 == 2) begin
+        refused.pause_after = $urandom_range(refused.segments() - 1, 1);
+        refused.pause_cycles = $urandom_range(60, 5);
+      end
+      env.driver.idle_percent = round % 4 == 3 ? 20 : 0;
+      env.send_frame(first);
+      env.send_frame(second);
+      env.send_frame(refused);
+      env.send_frame(next);
+      env.wait_sent();
+      quiet_point();
+      require(refused.refused && !refused.accepted, $sformatf("round %0d: the third start was not refused", round));
+      require(first.accepted && second.accepted && next.accepted && next.seen,
+              $sformatf("round %0d: a frame around the refused one was lost", round));
+      check_exact(round, bad);
+      env.axi.read_ok(REG_STICKY, sticky);
+      require(sticky == (32'h8000_0000 | CAUSE_CONTRACT), $sformatf("round %0d: STICKY 0x%08h", round, sticky));
+      env.clear_sticky();
+      bad_rounds += bad;
+    end
+    env.driver.idle_percent = 0;
+    require(env.driver.refused == 24, $sformatf("%0d frames refused in 24 rounds", env.driver.refused));
+    $display("refused_tail: %0d refused frames, %0d with nonzero empty among their discarded segments",
+             env.driver.refused, bad_rounds);
+  endtask
+endclass
+
+// ABORT WHILE THE START WAITS AT THE OUTPUT
+// out_ready is low from before a frame starts until after its abort. The abort comes on the second
+// segment, by nonzero empty without end or by a start in its place, so nothing of the frame may ever
+// leave. A third kind of round aborts later, once the window is complete and the start may sit in
+// the output registers, and the frame may then leave in part with error. A short frame ahead
+// shares the output with it in every other round.
+class cal_nhr_tb_abort_held_test extends cal_nhr_tb_test;
+  function new(cal_nhr_tb_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void configure();
+    env.driver.rate_gbps = 0.0;
+  endfunction
+
+  function int pick();
+    return env.generator.nh_pool[$urandom_range(env.generator.nh_pool.size() - 1)];
+  endfunction
+
+  virtual task body();
+    bit [31:0] sticky;
+    longint unsigned drops_before;
+    longint unsigned events_before;
+    longint unsigned drops;
+    longint unsigned events;
+    int whole_drops = 0;
+    env.sweep();
+    env.build_tables(8, 2, 16, 4, 0, 0);
+    quiet_point();
+    env.clear_sticky();
+    env.axi.read_counter(CAUSE_CONTRACT, drops_before);
+    env.axi.read_counter(COUNT_CONTRACT_EVENT, events_before);
+    for (int round = 0; round < 18; round++) begin
+      int kind = round % 3;  // 0 empty on segment 2, 1 start in its place, 2 empty after the window
+      cal_nhr_tb_frame victim = frame_to(pick(), $urandom_range(500, kind == 2 ? 200 : 65));
+      longint held_from;
+      env.ready.hold_low = 1;
+      wait_cycles(2);
+      held_from = env.cycle;
+      if (round % 2 == 0) env.send_frame(frame_to(pick(), $urandom_range(120, 29)));
+      if (kind == 1) begin
+        victim.cut_segments = 1;
+        env.send_frame(victim);
+        env.wait_sent();
+        wait_cycles($urandom_range(80, 30));
+        env.send_frame(frame_to(pick(), $urandom_range(200, 29)));
+      end else begin
+        victim.bad_empty_segment = kind == 0 ? 1 : $urandom_range(victim.segments() - 2, 3);
+        victim.pause_after = victim.bad_empty_segment;
+        victim.pause_cycles = $urandom_range(80, 30);
+        env.send_frame(victim);
+      end
+      env.wait_sent();
+      wait_cycles(60);
+      require(env.monitor.last_transfer < held_from, $sformatf("round %0d: the output moved while held", round));
+      env.ready.hold_low = 0;
+      quiet_point();
+      require(victim.accepted && victim.aborted, $sformatf("round %0d: the frame was not aborted", round));
+      if (kind != 2)
+        require(!victim.seen, $sformatf("round %0d: %s left the output although its start never could", round,
+                                        victim.describe()));
+      if (!victim.seen) whole_drops++;
+      require(exact(), $sformatf("round %0d: the model leaves a count or a cause open", round));
+      env.axi.read_counter(CAUSE_CONTRACT, drops);
+      env.axi.read_counter(COUNT_CONTRACT_EVENT, events);
+      require(drops - drops_before == 1, $sformatf("round %0d: %0d frames under CONTRACT, one aborted", round,
+                                                   drops - drops_before));
+      require(events - events_before == (kind == 1 ? 0 : 1), $sformatf("round %0d: %0d contract events", round,
+                                                                       events - events_before));
+      drops_before = drops;
+      events_before = events;
+      env.axi.read_ok(REG_STICKY, sticky);
+      require(sticky == (32'h8000_0000 | CAUSE_CONTRACT), $sformatf("round %0d: STICKY 0x%08h", round, sticky));
+      env.clear_sticky();
+    end
+    $display("abort_held: %0d of 18 aborted frames dropped whole", whole_drops);
+  endtask
+endclass

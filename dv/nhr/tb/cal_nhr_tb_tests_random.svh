@@ -139,6 +139,68 @@ class cal_nhr_tb_random_test extends cal_nhr_tb_test;
   endtask
 endclass
 
+// RANDOM MIX AT 65,536 NEXT HOPS
+// The random mix in fewer and shorter phases over the whole next-hop range, with register answers
+// left waiting for their ready, then writes and reads of the read-write registers against the model.
+class cal_nhr_tb_random_wide_test extends cal_nhr_tb_random_test;
+  function new(cal_nhr_tb_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void configure();
+    phases = 4;
+    super.configure();
+    frames = 2400;
+    env.axi.ready_delay = 4;
+    env.axi.max_delay = 2;
+  endfunction
+
+  task register_round(bit [11:0] addr, bit [31:0] data, bit [3:0] strb);
+    bit [31:0] value;
+    bit [1:0] resp;
+    int unsigned expected;
+    int expected_resp = cal_nhr_ref_reg_write(addr, data, strb);
+    env.axi.write(addr, data, resp, strb);
+    require(resp == expected_resp, $sformatf("write of 0x%08h to 0x%03h answered %0d, model %0d", data, addr, resp,
+                                             expected_resp));
+    env.axi.read(addr, value, resp);
+    require(resp == RESP_OKAY, $sformatf("read of 0x%03h answered %0d", addr, resp));
+    if (cal_nhr_ref_reg_known(addr, expected))
+      require(((value ^ expected) & cal_nhr_ref_reg_fields(addr)) == 0,
+              $sformatf("0x%03h reads 0x%08h, model 0x%08h", addr, value, expected));
+  endtask
+
+  virtual task body();
+    bit [11:0] registers[$] = '{REG_CMD0, REG_CMD1, REG_CMD2, REG_IRQ_ENABLE, REG_HASH_SEED, REG_HASH_FIELDS};
+    int wide_nh = 0;
+    super.body();
+    foreach (env.generator.nh_pool[i]) wide_nh += env.generator.nh_pool[i] >= 4096;
+    require(wide_nh > 0, "no next hop above 4,095 in use");
+    for (int round = 0; round < 4; round++)
+      foreach (registers[i]) register_round(registers[i], $urandom, 4'($urandom_range(15)));
+    register_round(REG_HASH_SEED, env.hash_seed, 4'hF);
+    register_round(REG_HASH_FIELDS, env.hash_fields, 4'hF);
+    register_round(REG_IRQ_ENABLE, 0, 4'hF);
+
+    // Transactions that end in ABORT, with traffic to the same next hops
+    for (int round = 0; round < 3; round++) begin
+      int result;
+      for (int i = 0; i < 6; i++)
+        env.commands.stage(env.generator.nh_pool[$urandom_range(env.generator.nh_pool.size() - 1)], SLOT_PATH,
+                           $urandom_range(path_count - 1));
+      env.send(100);
+      env.commands.abort(result);
+    end
+    env.send(200);
+    quiet_point();
+    require(env.commands.commits > 0 && env.commands.aborts >= 3, $sformatf("%0d commits and %0d aborts",
+                                                                          env.commands.commits, env.commands.aborts));
+    require(env.axi.held_reads > 0 && env.axi.held_writes > 0, "no register answer waited for its ready");
+    $display("random_wide: %0d next hops above 4,095, %0d reads and %0d writes answered before their ready", wide_nh,
+             env.axi.held_reads, env.axi.held_writes);
+  endtask
+endclass
+
 // TEST BY NAME
 
 function automatic cal_nhr_tb_test cal_nhr_tb_create_test(string name, cal_nhr_tb_env env);
@@ -188,5 +250,9 @@ function automatic cal_nhr_tb_test cal_nhr_tb_create_test(string name, cal_nhr_t
   `CAL_NHR_TB_TEST("cmd_level", cal_nhr_tb_cmd_level_test)
   `CAL_NHR_TB_TEST("prot_level", cal_nhr_tb_prot_level_test)
   `CAL_NHR_TB_TEST("counter_window", cal_nhr_tb_counter_window_test)
+  `CAL_NHR_TB_TEST("refused_tail", cal_nhr_tb_refused_tail_test)
+  `CAL_NHR_TB_TEST("abort_held", cal_nhr_tb_abort_held_test)
+  `CAL_NHR_TB_TEST("regs_slow", cal_nhr_tb_regs_slow_test)
+  `CAL_NHR_TB_TEST("random_wide", cal_nhr_tb_random_wide_test)
   return null;
 endfunction

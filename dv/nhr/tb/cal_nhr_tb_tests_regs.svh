@@ -723,3 +723,26 @@ class cal_nhr_tb_regs_map_test extends cal_nhr_tb_test;
     $display("regs_map: %0d register reads checked", checked);
   endtask
 endclass
+
+// REGISTER MAP WITH SLOW RESPONSE READY
+// The register map test again, with bready and rready held low for up to eight cycles after the
+// answer could be taken. Every answer must wait unchanged.
+class cal_nhr_tb_regs_slow_test extends cal_nhr_tb_regs_map_test;
+  function new(cal_nhr_tb_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    env.axi.ready_delay = 8;
+    env.axi.max_delay = 3;
+  endfunction
+
+  virtual task body();
+    super.body();
+    $display("regs_slow: %0d of %0d reads and %0d of %0d writes answered before their ready", env.axi.held_reads,
+             env.axi.reads, env.axi.held_writes, env.axi.writes);
+    require(env.axi.held_reads > 500, $sformatf("only %0d read answers waited for rready", env.axi.held_reads));
+    require(env.axi.held_writes > 500, $sformatf("only %0d write answers waited for bready", env.axi.held_writes));
+  endtask
+endclass

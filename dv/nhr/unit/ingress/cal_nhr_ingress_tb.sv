@@ -10,6 +10,7 @@ module cal_nhr_ingress_tb;
   localparam int unsigned WINDOW_LATEST = 4;
   localparam int unsigned EVENT_DELAY = 2;  // beat taken to its contract events
   localparam int unsigned LATENCY_LIMIT = 32;
+  localparam int BIND_STEP_LIMIT = SEGS;  // numbers bound in one cycle, at most one a segment
 
   // CLOCK AND DUT
   logic clk = 1'b0;
@@ -338,6 +339,7 @@ module cal_nhr_ingress_tb;
   longint last_ready_at = 0;
   int windows_seen = 0;
   longint bind_seq_prev = 0;
+  longint bind_step;
   bit bind_tag_prev = 1'b0;
   bit bind_tag[int];
 
@@ -546,8 +548,15 @@ module cal_nhr_ingress_tb;
       if (cycle == ready_after_reset + 1) check(in_bus.ready, "in_ready low after reset");
 
       // numbers bound last cycle take last cycle's tag
-      for (longint n = bind_seq_prev; n < longint'(epoch.seq_next); n++)
-      bind_tag[int'(n)] = bind_tag_prev;
+      // A number that goes back or leaps is reported and taken as the new start, so that a faulty
+      // count cannot fill the tag table with billions of entries.
+      bind_step = longint'(epoch.seq_next) - bind_seq_prev;
+      if (bind_step < 0 || bind_step > BIND_STEP_LIMIT) begin
+        check(1'b0, $sformatf("seq_next moved from %0d to %0d in one cycle", bind_seq_prev, epoch.seq_next));
+      end else begin
+        for (longint n = bind_seq_prev; n < longint'(epoch.seq_next); n++)
+        bind_tag[int'(n)] = bind_tag_prev;
+      end
       bind_seq_prev = epoch.seq_next;
       bind_tag_prev = epoch.tag;
 

@@ -195,9 +195,12 @@ module cal_nhr_regs_tb;
   // AXI4-LITE MASTER
   // order 0 sends the address first, 1 the data first, 2 both together
   task automatic axi_write(input logic [11:0] addr, input logic [31:0] data, input logic [3:0] strb,
-                           output logic [1:0] resp, input int unsigned order = 2);
+                           output logic [1:0] resp, input int unsigned order = 2,
+                           input int unsigned hold = 0);
     bit aw_done;
     bit w_done;
+    bit held;
+    logic [1:0] held_resp;
     aw_done = 1'b0;
     w_done  = 1'b0;
     @(negedge clk);
@@ -218,17 +221,38 @@ module cal_nhr_regs_tb;
       if (aw_done && !w_done) axi.wvalid = 1'b1;
       if (w_done && !aw_done) axi.awvalid = 1'b1;
     end
-    repeat ($urandom_range(0, 2)) @(negedge clk);
+    held = 1'b0;
+    repeat (hold > 0 ? hold : $urandom_range(0, 2)) begin
+      @(posedge clk);
+      if (axi.bvalid && !held) begin
+        held = 1'b1;
+        held_resp = axi.bresp;
+      end else if (held) begin
+        check(axi.bvalid && axi.bresp === held_resp, $sformatf(
+              "write response of 0x%03h dropped or changed before bready", addr));
+      end
+      @(negedge clk);
+    end
     axi.bready = 1'b1;
     do @(posedge clk); while (!axi.bvalid);
     resp = axi.bresp;
+    if (held) begin
+      held_writes++;
+      check(resp === held_resp, $sformatf("write response of 0x%03h changed before bready", addr));
+    end
     @(negedge clk);
     axi.bready = 1'b0;
   endtask
 
   int unsigned read_cycle;
+  int unsigned held_reads;  // answers that waited for rready
+  int unsigned held_writes;  // responses that waited for bready
 
-  task automatic axi_read(input logic [11:0] addr, output logic [31:0] data, output logic [1:0] resp);
+  task automatic axi_read(input logic [11:0] addr, output logic [31:0] data, output logic [1:0] resp,
+                          input int unsigned hold = 0);
+    bit held;
+    logic [31:0] held_data;
+    logic [1:0] held_resp;
     @(negedge clk);
     axi.araddr  = addr;
     axi.arprot  = 3'($urandom);
@@ -238,11 +262,29 @@ module cal_nhr_regs_tb;
     read_cycle = cycle;
     @(negedge clk);
     axi.arvalid = 1'b0;
-    repeat ($urandom_range(0, 2)) @(negedge clk);
+    held = 1'b0;
+    repeat (hold > 0 ? hold : $urandom_range(0, 2)) begin
+      @(posedge clk);
+      if (axi.rvalid && !held) begin
+        held = 1'b1;
+        held_data = axi.rdata;
+        held_resp = axi.rresp;
+      end else if (held) begin
+        check(axi.rvalid && axi.rdata === held_data && axi.rresp === held_resp, $sformatf(
+              "read answer of 0x%03h dropped or changed before rready", addr));
+      end
+      @(negedge clk);
+    end
     axi.rready = 1'b1;
     do @(posedge clk); while (!axi.rvalid);
     data = axi.rdata;
     resp = axi.rresp;
+    if (held) begin
+      held_reads++;
+      check(data === held_data && resp === held_resp, $sformatf(
+            "read of 0x%03h answered 0x%08h/%0d while waiting, 0x%08h/%0d when taken", addr, held_data,
+            held_resp, data, resp));
+    end
     @(negedge clk);
     axi.rready = 1'b0;
   endtask
@@ -330,6 +372,33 @@ module cal_nhr_regs_tb;
           cfg.tag_type[1] == model[1][31:16] && cfg.hash_fields == model[2][4:0] &&
           cfg.hash_seed == model[3], "configuration outputs follow the registers");
     expect_write(A_IRQ_ENABLE, 0, 4'hF, OKAY);
+  endtask
+
+  // Answers left waiting for up to 12 cycles, on read-write, read-only and unmapped words
+  task automatic test_held_answers();
+    logic [31:0] data;
+    logic [1:0] resp;
+    int unsigned reads_before = held_reads;
+    int unsigned writes_before = held_writes;
+    for (int i = 0; i < 24; i++) begin
+      logic [31:0] value = $urandom;
+      logic [11:0] word = A_CMD0 + 12'(4 * $urandom_range(0, 2));
+      axi_write(word, value, 4'hF, resp, $urandom_range(0, 2), $urandom_range(12, 3));
+      check(resp === OKAY, $sformatf("held write of 0x%03h: resp %0d", word, resp));
+      axi_read(word, data, resp, $urandom_range(12, 3));
+      check(data === value && resp === OKAY, $sformatf("held read of 0x%03h: 0x%08h resp %0d, expected 0x%08h",
+                                                       word, data, resp, value));
+      axi_read(A_ID, data, resp, $urandom_range(12, 3));
+      check(data === 32'hCA15_4E01 && resp === OKAY, $sformatf("held read of ID: 0x%08h resp %0d", data, resp));
+      axi_write(A_ID, $urandom, 4'hF, resp, 2, $urandom_range(12, 3));
+      check(resp === SLVERR, $sformatf("held write of ID: resp %0d", resp));
+      axi_read(12'h200, data, resp, $urandom_range(12, 3));
+      check(data === 32'h0 && resp === SLVERR, $sformatf("held read of 0x200: 0x%08h resp %0d", data, resp));
+    end
+    for (int w = 0; w < 3; w++) expect_write(A_CMD0 + 12'(4 * w), 0, 4'hF, OKAY);
+    check(held_reads - reads_before >= 60 && held_writes - writes_before >= 40, $sformatf(
+          "only %0d reads and %0d writes waited for their ready", held_reads - reads_before,
+          held_writes - writes_before));
   endtask
 
   task automatic test_read_only_and_unmapped();
@@ -670,6 +739,7 @@ module cal_nhr_regs_tb;
     test_protection();
     test_sticky_cases();
     test_interrupt();
+    test_held_answers();
     check_counters();
     traffic(4000, 10, 1'b1);
     check_counters();
@@ -690,6 +760,7 @@ module cal_nhr_regs_tb;
     traffic(1000, 30, 1'b1);
     check_counters();
 
+    $display("%0d read answers and %0d write responses waited for their ready", held_reads, held_writes);
     if (errors == 0) begin
       $display("PASS nhr_regs: every register, counter and STICKY check held");
     end else begin
