@@ -35,6 +35,10 @@ interface cal_nhr_tb_in_if (
   a_reset_ready: assert property (@(posedge clk) rst && reset_held |-> !ready)
   else $error("in_ready high during reset");
 
-  a_ready_known: assert property (@(posedge clk) !$isunknown(ready))
+  // in_ready is defined from the first edge with rst high, which a netlist started from X needs
+  bit reset_seen = 1'b0;
+  always @(posedge clk) if (rst) reset_seen <= 1'b1;
+
+  a_ready_known: assert property (@(posedge clk) reset_seen |-> !$isunknown(ready))
   else $error("in_ready unknown");
 endinterface
