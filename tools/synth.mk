@@ -156,3 +156,15 @@ synth_nhr_config = $(1)$(if $(call synth_nhr_sized,$(1)),_$(SYNTH_NHR_UNIT_SIZE)
 $(SYNTH_NHR_MODULE_RUNS): synth-nhr-module-%: $(SYNTH_NHR_UNIT_LIST)
 	$(call synth_run,$*,$(call synth_nhr_config,$*),$(SYNTH_NHR_UNIT_LIST),$(if $(call synth_nhr_sized,$*),$(SYNTH_NHR_PARAMS_$(SYNTH_NHR_UNIT_SIZE))))
 	@$(SYNTH_SUMMARY) --paths 12 $(SYNTH_OUT)/$(call synth_nhr_config,$*)
+
+# RESOLVER NETLIST AT THE LAYOUT SIZE
+# The netlist checks take it as a file, made again only when a source of the resolver's list or its
+# SDC is newer
+sources_of = $(foreach list,$(1),$(list) \
+  $(shell sed -e '/^[[:space:]]*[-+#/]/d' -e '/^[[:space:]]*$$/d' $(list) 2>/dev/null) \
+  $(call sources_of,$(shell sed -n 's/^[[:space:]]*-f[[:space:]]*//p' $(list) 2>/dev/null)))
+SYNTH_NHR_SOURCES := $(call sources_of,$(SYNTH_NHR_RTL_LIST)) $(SYNTH_NHR_SDC)
+SYNTH_NHR_SMALL_NETLIST := $(SYNTH_OUT)/nhr_small/netlist.v
+
+$(SYNTH_NHR_SMALL_NETLIST): $(SYNTH_NHR_SOURCES)
+	@$(MAKE) --no-print-directory synth-nhr-top-small
