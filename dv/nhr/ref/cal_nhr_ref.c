@@ -523,12 +523,12 @@ unsigned cal_nhr_ref_beat(unsigned valid, unsigned start, unsigned end, unsigned
         m.hunt_run_open = 1;
       }
     } else if (m.contract_mode == MODE_REFUSED) {
-      /* The specification does not say whether this counts an event, so either count passes. */
       if (is_end) {
         m.contract_mode = MODE_HUNT;
       } else if (seg_empty != 0) {
-        event |= CAL_NHR_SEG_UNSURE;
-        m.spread[CAL_NHR_COUNT_CONTRACT_EVENT]++;
+        /* The hunting run opens at this segment and counts here, so the rest of the frame adds none. */
+        event |= CAL_NHR_SEG_DISCARD | CAL_NHR_SEG_RUN;
+        input_cause(place, CAL_NHR_COUNT_CONTRACT_EVENT);
         m.contract_mode = MODE_HUNT;
         m.hunt_run_open = 1;
       }

@@ -63,7 +63,6 @@ extern "C" {
 #define CAL_NHR_SEG_ABORT 0x08
 #define CAL_NHR_SEG_DISCARD 0x10
 #define CAL_NHR_SEG_RUN 0x20
-#define CAL_NHR_SEG_UNSURE 0x40 /* nonzero empty in a refused frame, may count one event */
 
 /* LAST_STATE VALUES */
 #define CAL_NHR_STATE_NONE 0

@@ -1158,11 +1158,12 @@ static void test_sticky(void) {
   CHECK_EQ(events, CAL_NHR_SEG_ABORT | CAL_NHR_SEG_START | CAL_NHR_SEG_END);
   CHECK_EQ(counter(CAL_NHR_COUNT_CONTRACT_EVENT), 2);
 
-  /* a refused frame with nonzero empty inside leaves its count open */
+  /* a refused frame with nonzero empty inside counts one event */
   events = cal_nhr_ref_beat(0xF, 0x7, 0x3, 0x2u << 15);
   CHECK_EQ(events, (CAL_NHR_SEG_START | CAL_NHR_SEG_END) | (CAL_NHR_SEG_START | CAL_NHR_SEG_END) << 8 |
-                       CAL_NHR_SEG_REFUSE << 16 | CAL_NHR_SEG_UNSURE << 24);
-  CHECK_EQ(cal_nhr_ref_counter_spread(CAL_NHR_COUNT_CONTRACT_EVENT), 1);
+                       CAL_NHR_SEG_REFUSE << 16 | (CAL_NHR_SEG_DISCARD | CAL_NHR_SEG_RUN) << 24);
+  CHECK_EQ(counter(CAL_NHR_COUNT_CONTRACT_EVENT), 3);
+  CHECK_EQ(cal_nhr_ref_counter_spread(CAL_NHR_COUNT_CONTRACT_EVENT), 0);
 
   cal_nhr_ref_sticky_clear();
   CHECK_EQ(cal_nhr_ref_sticky(), 0);
@@ -1222,6 +1223,64 @@ static int write_keys(const char *in_name, const char *out_name) {
 }
 
 /* CMD_STATUS LEVEL BOUND */
+static void test_refused_empty(void) {
+  unsigned events;
+  int i;
+
+  cal_nhr_ref_init(NH_ENTRIES, BUCKETS, PATHS);
+
+  /* start with nonzero empty and no end is refused, and its next segment adds no count */
+  events = cal_nhr_ref_beat(0x3, 0x1, 0x0, 0x4u);
+  CHECK_EQ(events, CAL_NHR_SEG_REFUSE);
+  CHECK_EQ(counter(CAL_NHR_CAUSE_CONTRACT), 1);
+  CHECK_EQ(counter(CAL_NHR_COUNT_CONTRACT_EVENT), 0);
+  CHECK_EQ(cal_nhr_ref_sticky(), 0x80000000u | CAL_NHR_CAUSE_CONTRACT);
+  cal_nhr_ref_sticky_clear();
+  CHECK_EQ(cal_nhr_ref_sticky(), 0);
+
+  /* nonzero empty in a later beat counts one event and names CONTRACT at that segment */
+  events = cal_nhr_ref_beat(0xF, 0x0, 0x0, 0x3u << 5);
+  CHECK_EQ(events, (CAL_NHR_SEG_DISCARD | CAL_NHR_SEG_RUN) << 8 | CAL_NHR_SEG_DISCARD << 16 |
+                       CAL_NHR_SEG_DISCARD << 24);
+  CHECK_EQ(counter(CAL_NHR_COUNT_CONTRACT_EVENT), 1);
+  CHECK_EQ(cal_nhr_ref_sticky(), 0x80000000u | CAL_NHR_CAUSE_CONTRACT);
+
+  /* the hunt runs on past the frame's end and a second bad empty without a count */
+  events = cal_nhr_ref_beat(0x7, 0x0, 0x2, 0x5u << 10);
+  CHECK_EQ(events, CAL_NHR_SEG_DISCARD * 0x010101u);
+  CHECK_EQ(counter(CAL_NHR_COUNT_CONTRACT_EVENT), 1);
+
+  /* the next start ends the run, and a stray segment after its frame opens a new one */
+  events = cal_nhr_ref_beat(0x3, 0x1, 0x1, 0);
+  CHECK_EQ(events, (CAL_NHR_SEG_START | CAL_NHR_SEG_END) | (CAL_NHR_SEG_DISCARD | CAL_NHR_SEG_RUN) << 8);
+  CHECK_EQ(counter(CAL_NHR_COUNT_CONTRACT_EVENT), 2);
+
+  /* third start refused, nonzero empty with end is a legal last segment and counts nothing */
+  events = cal_nhr_ref_beat(0xF, 0x7, 0x3, 0);
+  CHECK_EQ(events, (CAL_NHR_SEG_START | CAL_NHR_SEG_END) | (CAL_NHR_SEG_START | CAL_NHR_SEG_END) << 8 |
+                       CAL_NHR_SEG_REFUSE << 16);
+  events = cal_nhr_ref_beat(0x1, 0x0, 0x1, 0x7u);
+  CHECK_EQ(events, 0);
+  CHECK_EQ(counter(CAL_NHR_CAUSE_CONTRACT), 2);
+  CHECK_EQ(counter(CAL_NHR_COUNT_CONTRACT_EVENT), 2);
+
+  /* one bad empty counts once however many discarded segments follow it */
+  events = cal_nhr_ref_beat(0xF, 0x7, 0x3, 0);
+  CHECK_EQ(events, (CAL_NHR_SEG_START | CAL_NHR_SEG_END) | (CAL_NHR_SEG_START | CAL_NHR_SEG_END) << 8 |
+                       CAL_NHR_SEG_REFUSE << 16);
+  events = cal_nhr_ref_beat(0xF, 0x0, 0x0, 0x1u | 0x1u << 5 | 0x1u << 10 | 0x1u << 15);
+  CHECK_EQ(events, (CAL_NHR_SEG_DISCARD | CAL_NHR_SEG_RUN) | CAL_NHR_SEG_DISCARD * 0x01010100u);
+  for (i = 0; i < 2; i++) {
+    events = cal_nhr_ref_beat(0xF, 0x0, 0x0, 0x1u);
+    CHECK_EQ(events, CAL_NHR_SEG_DISCARD * 0x01010101u);
+  }
+  CHECK_EQ(counter(CAL_NHR_CAUSE_CONTRACT), 3);
+  CHECK_EQ(counter(CAL_NHR_COUNT_CONTRACT_EVENT), 3);
+  for (i = 0; i < CAL_NHR_COUNTERS; i++) {
+    CHECK_EQ(cal_nhr_ref_counter_spread(i), 0);
+  }
+}
+
 static void test_level(void) {
   int i;
 
@@ -1273,6 +1332,7 @@ int main(int argc, char **argv) {
   test_lengths();
   test_planted();
   test_sticky();
+  test_refused_empty();
   test_registers();
   test_level();
 

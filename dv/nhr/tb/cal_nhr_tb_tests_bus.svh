@@ -185,18 +185,13 @@ class cal_nhr_tb_refused_tail_test extends cal_nhr_tb_test;
     return env.generator.nh_pool[$urandom_range(env.generator.nh_pool.size() - 1)];
   endfunction
 
-  // The model leaves the count of a nonzero empty in a refused frame open, and the specification
-  // counts it, so every open count must have been taken
   task check_exact(int round, int bad_count);
+    require(exact(), $sformatf("round %0d: the model leaves a count or a cause open", round));
     for (int i = 0; i < COUNTERS; i++) begin
       longint unsigned device;
       longint unsigned model = {cal_nhr_ref_counter_hi(i), cal_nhr_ref_counter_lo(i)};
-      longint unsigned spread = cal_nhr_ref_counter_spread(i);
       env.axi.read_counter(i, device);
-      if (i != COUNT_CONTRACT_EVENT)
-        require(spread == 0, $sformatf("round %0d: the model leaves counter %0d open by %0d", round, i, spread));
-      require(device == model + spread, $sformatf("round %0d: counter %0d is %0d, model %0d with %0d open", round, i,
-                                                  device, model, spread));
+      require(device == model, $sformatf("round %0d: counter %0d is %0d, model %0d", round, i, device, model));
       if (i == CAUSE_CONTRACT) begin
         require(device - drops_before == 1, $sformatf("round %0d: %0d frames counted under CONTRACT, one refused",
                                                       round, device - drops_before));
