@@ -102,15 +102,19 @@ Other checks
 CI runs ``make lint test elab`` and then ``make coverage formal mutants`` (``.ci/run``). The model
 checks, the long measurements, ``random-long`` and every netlist check below run outside CI.
 
-- ``make coverage`` measures line and branch coverage of ``rtl/`` in Verilator over the engine's
-  top-level and unit test lists, with each exclusion and its reason in
-  ``dv/coverage/exclusions.txt``. Each test runs under the test runner on a coverage build of its
-  testbench, with a second build for the tests that set 65,536 entries and a build of its own for a
-  test whose line sets other parameters. The figures are the coverage tool's own summary of the
-  points left after the exclusions. An exclusion that matches no point, or whose point is hit, fails
-  the target. A point counts once for each instance path and build, so the full-size build and the
-  unit testbenches count apart from the top level, and case items count as lines. The resolver's
-  tests do not run in it (see `Next-hop resolver`_).
+- ``make coverage`` measures line and branch coverage in Verilator for two blocks, each from its
+  own tests, and fails when either is below 90 % of its line points or of its branch points. The
+  engine is measured over ``rtl/`` from ``dv/tb/tests.txt`` and the engine's unit test lists. The
+  resolver is measured over ``rtl/nhr`` and the engine units it instantiates, from
+  ``dv/nhr/tb/tests.txt`` and the five unit test lists in ``dv/nhr/unit``, and a shared unit counts
+  in the resolver's figure only through its instances there. Each testbench has one coverage build,
+  with a second build for the engine's tests at 65,536 entries and a build of its own for a test
+  whose line sets other parameters. The figures are the coverage tool's own summary of the points
+  left after the exclusions in ``dv/coverage/exclusions.txt``, each with its reason. An exclusion
+  may name a block (``resolver:FILE:LINE``) where a shared unit's arm is tied off in the resolver
+  and reached in the engine. An exclusion that matches no point, or whose point is hit, fails the
+  target. A point counts once for each instance path and build, and case items count as lines. The
+  chained test does not run under coverage.
 - ``make formal`` runs the SymbiYosys proofs of the engine and of the resolver at 16 entries, with
   reset in any cycle and refused pushes (``dv/formal/README.rst``). For the engine, result order,
   progress, commit atomicity, defined operations, command FIFO order with the refusal rule and the
@@ -121,12 +125,19 @@ checks, the long measurements, ``random-long`` and every netlist check below run
   depth must reach a full punt buffer. The engine's ``reach`` task runs by hand only
   (``make formal-reach``).
 - ``make mutants`` plants each row of ``dv/mutants/mutants.tsv`` and of ``dv/mutants/targeted.tsv``
-  (deliberate test bugs) in a copy of the tree and runs its catching test. The drawn table holds 30
-  rows of the engine's units. ``make mutants-draw`` fills each half of that table (control and
-  datapath) up to 15 rows, drawing with shuf fed from ``dv/mutants/seed.txt``. On this tree the
-  engine's draw adds nothing and leaves every row as it is. The targeted row T01 latches the commit boundary in
-  the cycle of the tag flip. ``txn_boundary_exact`` kills it through the scoreboard
-  (``make mutants MUTANT_IDS=T01``), and ``txn_boundary_sweep`` kills it too.
+  (deliberate test bugs) in a copy of the tree and runs its catching test. A row counts as killed
+  only when the simulator reports errors or a fatal (an assertion, the scoreboard or the cycle
+  watchdog) or the output check fails. A build failure, a run that fails with no error report and a
+  wall-clock time-out each fail the target, and the old text must stand at the row's line. The drawn
+  table holds 30 rows of the engine's units (ids from M01) and 30 of the resolver's (ids from N01,
+  units named ``nhr-<unit>``). The resolver's rows come from its own file lists only, because the
+  engine units it shares are already drawn under the engine's units. ``make mutants-draw`` fills
+  each half of each block's rows (control and datapath) up to 15, drawing with shuf fed from
+  ``dv/mutants/seed.txt``, so a later draw adds rows only where one has left. A unit joins
+  ``dv/mutants/enabled.txt`` once its rows are committed, and an enabled unit with no rows fails
+  the run. The targeted row T01 latches the commit boundary in the cycle of the tag flip.
+  ``txn_boundary_exact`` kills it through the scoreboard (``make mutants MUTANT_IDS=T01``), and
+  ``txn_boundary_sweep`` kills it too.
 - ``make model`` runs the two Murphi models of the transaction protocol and the resolver's model of
   the drain rule. The transaction models were broken on purpose to show that each check can fail,
   and each counterexample is a test of the update engine's unit testbench (``update_murphi``). All
@@ -136,7 +147,7 @@ checks, the long measurements, ``random-long`` and every netlist check below run
 Netlist checks
 --------------
 
-These run outside CI, before a release, and cover the engine only.
+These run outside CI, before a release. The engine's come first.
 
 - ``make gate-sim`` runs ``commit_traffic`` on the synthesized netlist at 4,096 entries, from unknown
   values in four states, against the reference model. The bound checkers look into the RTL's
@@ -152,6 +163,26 @@ These run outside CI, before a release, and cover the engine only.
 - ``make pnr`` lays out the whole engine at 4,096 entries and passes only with every net routed, no
   router DRC violation and no negative setup or hold slack at the WC and BC corners.
   ``syn/pnr_report.py`` reads the flow's reports and fails on a missing report or an unparsed line.
+
+The resolver has the same checks at its layout size (4,096 next hops and buckets, 2,048 paths), from
+the same recipes.
+
+- ``make gate-sim-nhr`` runs ``random_1`` on the synthesized netlist from unknown values, against the
+  reference model. The bound checkers are left out, while the scoreboard, the interface assertions
+  and the tshark check of the key lines all run.
+- ``make gate-reset-nhr`` runs ``dv/nhr/gate/cal_nhr_reset_tb.sv``, once with idle input fields at 0
+  and once at X. After reset ends, every control output must be known in every cycle (``in_ready``,
+  the valid, start, end and TTL-valid outputs, the AXI ready, valid and response outputs, and
+  ``irq``). The first read must return the reset value of ``ETYPE``, and the sweep bit of
+  ``CMD_STATUS`` must clear within 4,160 cycles. The target then cuts ``irq`` in a copy of the
+  netlist and fails unless the check reports it.
+- ``make equiv-synth-nhr`` and ``make equiv-nhr`` prove the synthesized and the routed netlist equal
+  to the RTL. Only exit 0 with a verdict of equivalence passes.
+- ``make pnr-nhr`` lays out the whole resolver from ``syn/nhr_config.mk`` and
+  ``syn/cal_nhr_top.sdc`` and passes only with every net routed, no router DRC violation and no
+  negative slack at WC and BC.
+- The checks on the synthesized netlist synthesize again when a source is newer, and ``equiv-nhr``
+  fails on a routed netlist older than its sources.
 
 Checks that cannot run
 ----------------------
@@ -185,9 +216,10 @@ failures below. The probes are not part of CI.
      - seed file missing
      - exit 1
    * - ``dv/mutants/run.py``
-     - row whose old text is gone, row whose test is in no list, three waivers
+     - row whose old text is not at its line, row whose test is in no list, three waivers, an
+       enabled unit with no rows
      - ``line gone`` and ``test fails unchanged`` with exit 1, and exit 1 before any run for the
-       waivers
+       waivers and for the unit
    * - ``tools/synth_summary.py``
      - ``worst slack`` deleted from ``results.rpt``, ``cells.rpt`` deleted, result note of the log
        changed, clock missed by 5 ps
@@ -214,9 +246,10 @@ failures below. The probes are not part of CI.
      - unknown set name
      - exit 2
 
-``make mutants-draw`` was run on this tree and left ``dv/mutants/mutants.tsv`` unchanged. From an
-empty table, at the sources where the first 30 rows were drawn, the draw writes exactly those rows,
-and at the sources where M03 left, it adds exactly M31. The frame generator writes the same frame
+The resolver's 30 rows were drawn on this tree by ``make mutants-draw``, which at the same time left
+the engine's rows as they were. N19 did not build (its fault gave a signal a second driver), so it
+left the table and the next draw added N31 in its place. From an empty table, at the sources where
+the engine's first 30 rows were drawn, the draw writes exactly those rows. The frame generator writes the same frame
 files as before it was shortened, for every set, and the tshark check gives the same verdicts on the
 output of ``frame_file_mix`` and on the probes above.
 
@@ -257,20 +290,42 @@ alongside the RTL and so is not independent of it. The model's own directed chec
 ==========================  ====================================================================
 group                       tests
 ==========================  ====================================================================
-forwarding and hash         ``basic``, ``nh_low``, ``frame_file_mix``, ``window``, ``three_ends``
-transactions                ``refusals``, ``limit_abort``, ``commit_beat``, ``stage_read``,
-                            ``group_change``, ``commit_held``
+forwarding and hash         ``basic``, ``nh_low``, ``frame_file_mix``, ``window``, ``three_ends``,
+                            ``hash_edge``, ``corner_sizes``
+transactions                ``refusals``, ``limit_abort``, ``limit_order``, ``commit_beat``,
+                            ``stage_read``, ``group_change``, ``commit_held``, ``commit_stall``,
+                            ``push_full``, ``cmd_level``
 plain writes and reuse      ``inplace_light``, ``inplace_traffic``, ``planted`` (out-of-range values
                             written into both replicas through a backdoor of the macro models)
 protection                  ``up_behind_retire``, ``event_command``, ``four_events``,
-                            ``reset_down``, ``event_latency``, ``flag_clear_event``
-registers and errors        ``irq``, ``config_hash``, ``mac_error``, ``counters``, ``regs_map``
-contract and reset          ``contract``, ``reset_traffic``, ``first_cycle``, ``sweep_length``,
-                            ``sweep_length_wide``
-random mix                  ``random_1`` to ``random_4``
+                            ``reset_down``, ``event_latency``, ``flag_clear_event``,
+                            ``reset_events``, ``prot_level``
+registers and errors        ``irq``, ``config_hash``, ``mac_error``, ``counters``, ``regs_map``,
+                            ``regs_slow``, ``counter_window``
+contract, limits and reset  ``contract``, ``refuse_empty``, ``refused_tail``, ``abort_held``,
+                            ``reset_traffic``, ``first_cycle``, ``ready_400g``, ``limits_fill``,
+                            ``sweep_length``, ``sweep_length_wide``
+random mix                  ``random_1`` to ``random_4``, ``random_wide`` (65,536 next hops)
 engine and resolver         ``chain``, the engine's ``cal_top`` feeding ``cal_nhr_top`` port for
                             port, each checked by its own model
 ==========================  ====================================================================
+
+``regs_map`` and ``regs_slow`` check every register's reset value and access type, SLVERR on every
+unmapped and read-only access, byte strobes and W1C by byte, the second with AXI answers left
+waiting for ``rready`` and ``bready``. ``push_full`` fills the command FIFO behind the clear sweep and
+checks the refusal, ``ERR_PUSH_FULL``, ``CMD3`` and the poisoned transaction, and ``cmd_level`` holds
+every ``CMD_STATUS`` level to the commands pushed since the last zero and to 31. ``commit_stall``
+aborts while a 256-entry retire pass runs, under protection events and output stalls of up to 1,500
+cycles. ``limits_fill`` holds the output until ``in_ready`` falls and checks the in-flight bounds
+between the ports (124 frames and 276 segments), and ``ready_400g`` checks that ``in_ready`` stays
+high at 400 Gb/s. ``refused_tail`` and ``abort_held`` cover refused frames that run on past their
+start segment, with a bad ``empty`` among their discarded segments, and aborts while the start waits
+at a held output, with every counter and ``STICKY`` read exactly after each round. ``counter_window``
+holds counter reads to the frames ended more than 10 cycles before the read, and ``prot_level``
+holds frames to a DOWN or UP from two cycles after ``CMD_STATUS`` shows it taken. COUNTER_HI latching
+and a set of ``ERR_FLAGS`` or ``STICKY`` in the cycle of its clear are not tested, because neither can
+be seen at the ports. A bound checker (``cal_nhr_limits_chk``) asserts the in-flight limits where the
+design counts them and at the ports in every test.
 
 The measurements of the resolver's targets run under ``make nhr-throughput``, ``nhr-latency``,
 ``nhr-update-rate``, ``nhr-commit-latency``, ``nhr-event-latency`` and ``nhr-hash-balance``
@@ -290,14 +345,16 @@ that does not wait for earlier plain writes) each fail with a frame reading cont
 to, and the design review table names the tests that cover them.
 
 ``make formal`` runs the resolver's proofs from ``dv/formal/cal_nhr_formal.sby`` at 16 next hops.
-The drain rule, the boundary passing within its bound and the protection select are full proofs by
-k-induction. The bound proof assumes that every frame completes its path read within 144 cycles of
-being numbered, and a bound checker asserts that figure in every resolver test. Commit atomicity
-and order on the shared transaction core are bounded to depth 28, which reaches a commit of the
-watched entry and reads on both sides of its boundary. The ``nhr_reach`` cover task runs by hand
-only (``make formal-nhr_reach``).
+Commit atomicity and order on the shared transaction core, the drain rule, the boundary passing
+within 200 cycles whatever ``out_ready`` does, and the protection select two cycles after an event
+are full proofs by k-induction. The bound proof assumes that every frame completes its path read
+within 198 cycles of being numbered. The pipes give at most 144 by the argument in
+``dv/formal/README.rst``, and a bound checker asserts the 144 cycles in every resolver test. Each
+property also runs as a concurrent assertion in every resolver test. The ``nhr_reach`` cover task
+runs by hand only (``make formal-nhr_reach``).
 
-On this tree the resolver's testbench also builds and runs in Verilator (``make tb-nhr-verilator``,
-``test-nhr-verilator``, outside CI), but ``make coverage`` does not run it, so the resolver's line
-and branch coverage is not measured. ``dv/mutants/mutants.tsv`` has no row in ``rtl/nhr``, and the
-resolver has not been laid out, proved equal as a netlist or run at gate level.
+``make coverage`` measures the resolver as a block of its own (see `Other checks`_), and
+``make mutants`` runs its 30 drawn rows. Each row's catching test is the first random test of its
+unit's testbench, except N17, whose ingress unit test ran the simulator out of memory before the
+testbench was mended to fail on numbers that go back. N17 names the top-level ``basic``, which
+kills it through the ingress checker.
