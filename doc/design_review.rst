@@ -169,3 +169,32 @@ SR-4   Each parity bank is 128 words deep (32 in the           minor     Not cha
        resolver) on 256-word macros, so half of every macro              with these macros, and a smaller macro needs another
        is unused.                                                        layout run. Listed in the known issues.
 =====  ======================================================  ========  ======================================================  ============================
+
+Resolver RTL at closure
+-----------------------
+
+Before the resolver's release its RTL was read through once more against the specification, for
+hazards, timing structure, copied logic and style. The tests of the resolver's specification were
+also extended from the specification alone, which found one disagreement (RC-2).
+
+=====  ======================================================  ========  ======================================================  ============================
+id     failing case                                            severity  fix                                                     covered by
+=====  ======================================================  ========  ======================================================  ============================
+RC-1   The replicas' write delays were typed as constants      serious   Both delays derive from the pipe's stage counts in the  lookup_random1, random_1
+       equal to the pipe's stage counts. A change of stages              package, and the replica checker asserts that a bucket
+       would let a frame's read meet a write at the access               or path read never meets a write in one cycle.
+       stage, where the write wins, and the frame would take
+       the write's entry without any check firing.
+RC-2   The specification bounded the frames and beats held     moderate  The specification now says where the 120 frames and     limits_fill
+       between the ports to 120 and 64. The design counts                64 beats are counted and gives the bounds between the
+       them in front of its output registers, which hold up              ports (124 frames, 276 segments). A bound checker
+       to four frames and 20 segments more. No frame is lost.            asserts both in every test.
+RC-3   The read progress counter of the resolver's pipes was   minor     One shared unit (``cal_read_progress``) serves the      make formal, commit_traffic,
+       a copy of the engine's.                                           pipes of both blocks.                                   random_1
+RC-4   The resolver's error-bit constants only happened to     minor     They are defined as the engine's constants.             make lint
+       equal the bits that the shared sequencer sets.
+RC-5   The decode's refusal flags had no reset.                minor     They are reset.                                         refusals, limit_order
+RC-6   The update port keeps a sweep counter that must run     minor     Not changed. The update checker asserts the lockstep    sweep_length,
+       in step with the shadow's.                                        in every test, and the atomicity proof holds it as an   sweep_length_wide, make formal
+                                                                         invariant.
+=====  ======================================================  ========  ======================================================  ============================
