@@ -4,18 +4,10 @@ module cal_nhr_reset_tb;
 
   localparam int unsigned SEGMENTS = 4;
   localparam int unsigned LANES = 4;
-  localparam int unsigned RESET_CYCLES = 16;
   localparam int unsigned SWEEP_LIMIT = 4096 + 64;  // max(NH_ENTRIES/8, BUCKETS, PATHS) at the layout size
   localparam int unsigned CHECK_CYCLES = SWEEP_LIMIT + 1000;
-  localparam int unsigned READ_LIMIT = 64;
-  localparam int unsigned HALF_PERIOD = 5;
-  localparam int unsigned INPUT_DELAY = 1;
-  localparam int unsigned SAMPLE_DELAY = 2 * HALF_PERIOD - 2 * INPUT_DELAY;
-  localparam logic [11:0] ETYPE_ADDRESS = 12'h010;
-  localparam logic [31:0] ETYPE_RESET = 32'h0000_8847;
   localparam logic [11:0] CMD_STATUS_ADDRESS = 12'h030;
   localparam int unsigned SWEEP_BUSY_BIT = 16;
-  localparam logic [1:0] RESP_OKAY = 2'b00;
 
   logic                       clk;
   logic                       rst;
@@ -70,17 +62,7 @@ module cal_nhr_reset_tb;
   logic        [         1:0] s_axi_rresp;
   logic                       irq;
 
-  int unsigned                errors;
-  bit                         idle_unknown;
-  int unsigned                fault_cycles  [string];
-  int unsigned                first_fault   [string];
-  int unsigned                other_unknown [string];
-
-  // CLOCK
-  initial begin
-    clk = 1'b0;
-    forever #(HALF_PERIOD) clk = ~clk;
-  end
+  `include "cal_reset_check.svh"
 
   // DEVICE UNDER TEST
   cal_nhr_top u_dut (
@@ -166,44 +148,8 @@ module cal_nhr_reset_tb;
     s_axi_rready = 1'b1;
   endtask
 
-  // CHECKS
-  task automatic fail(string text);
-    errors++;
-    $error("%s", text);
-  endtask
-
-  task automatic expect_zero(string name, logic [SEGMENTS-1:0] value, int unsigned cycle);
-    if (value !== '0)
-      fail($sformatf("reset cycle %0d: %s is %0b, the specification gives 0", cycle, name, value));
-  endtask
-
-  // A fault fails once and is then only counted, so a stuck output cannot flood the log
-  task automatic flag(string name, string text, int unsigned cycle);
-    if (!fault_cycles.exists(name)) begin
-      fault_cycles[name] = 0;
-      first_fault[name]  = cycle;
-      fail($sformatf("cycle %0d after reset: %s", cycle, text));
-    end
-    fault_cycles[name]++;
-  endtask
-
-  task automatic expect_known(string name, logic [SEGMENTS-1:0] value, int unsigned cycle);
-    if ($isunknown(value))
-      flag({name, " unknown"}, $sformatf("control output %s is %0b", name, value), cycle);
-  endtask
-
-  task automatic expect_idle(string name, logic [SEGMENTS-1:0] value, int unsigned cycle);
-    if (value !== '0) flag({name, " set"}, $sformatf("%s is %0b with nothing sent in", name, value), cycle);
-  endtask
-
-  // Outputs whose fields are meaningful only under a valid are counted, not failed
-  task automatic count_unknown(string name, logic value_unknown);
-    if (value_unknown) begin
-      if (!other_unknown.exists(name)) other_unknown[name] = 0;
-      other_unknown[name]++;
-    end
-  endtask
-
+  // CONTROL OUTPUTS
+  // From the first edge with rst high, no ready, no valid and no irq
   task automatic check_during_reset(int unsigned cycle);
     expect_zero("in_ready", in_ready, cycle);
     expect_zero("out_valid", out_valid, cycle);
@@ -243,129 +189,57 @@ module cal_nhr_reset_tb;
     count_unknown("s_axi_rdata", $isunknown(s_axi_rdata));
   endtask
 
-  // SEQUENCE
-  // Inputs change 1 ns after a rising edge and outputs are sampled 1 ns before the next, so each
-  // sample holds what that edge will see. ETYPE is read in the first cycle after reset, then
-  // CMD_STATUS until the clear sweep is over.
-  initial begin
-    bit read_taken;
-    bit read_done;
-    bit read_accepted;
-    bit sweep_seen;
-    bit sweep_done;
-    logic [11:0] read_address;
-    int unsigned read_wait;
-    int unsigned status_reads;
-    idle_unknown = $test$plusargs("idle_x");
-    errors = 0;
-    rst = 1'b1;
-    drive_idle();
-    read_taken = 1'b0;
-    read_done = 1'b0;
-    read_accepted = 1'b0;
-    sweep_seen = 1'b0;
-    sweep_done = 1'b0;
-    read_address = ETYPE_ADDRESS;
-    read_wait = 0;
-    status_reads = 0;
-    $display("reset_check: %0d reset cycles, %0d checked cycles, idle fields %s", RESET_CYCLES, CHECK_CYCLES,
-             idle_unknown ? "unknown" : "zero");
+  // READS
+  // ETYPE is read in the first cycle after reset, then CMD_STATUS until the clear sweep is over
+  bit          read_done = 1'b0;
+  bit          sweep_seen = 1'b0;
+  bit          sweep_done = 1'b0;
+  logic [11:0] read_address = ETYPE_ADDRESS;
+  int unsigned read_wait = 0;
+  int unsigned status_reads = 0;
 
-    for (int unsigned cycle = 1; cycle <= RESET_CYCLES + CHECK_CYCLES; cycle++) begin
-      @(posedge clk);
-      #(INPUT_DELAY);
+  // One read at a time, the next one issued in the cycle after a response
+  task automatic drive_reads(int unsigned cycle);
+    if (!read_taken && !sweep_done) issue_read(read_address);
+  endtask
 
-      if (cycle == RESET_CYCLES + 1) rst = 1'b0;
-      if (read_accepted) begin
-        read_accepted = 1'b0;
-        s_axi_arvalid = 1'b0;
-        if (idle_unknown) begin
-          s_axi_araddr = 'x;
-          s_axi_arprot = 'x;
-        end
-      end
-
-      // One read at a time, the next one issued in the cycle after a response
-      if (cycle > RESET_CYCLES && !read_taken && !sweep_done) begin
-        s_axi_arvalid = 1'b1;
-        s_axi_araddr = read_address;
-        s_axi_arprot = 3'b000;
-      end
-      #(SAMPLE_DELAY);
-
-      // From the first edge with rst high, no ready, no valid and no irq
-      if (cycle <= RESET_CYCLES) begin
-        check_during_reset(cycle);
-        continue;
-      end
-      check_after_reset(cycle - RESET_CYCLES);
-
-      if (s_axi_rvalid === 1'b1 && s_axi_rready) begin
-        if (!read_taken)
-          fail($sformatf("cycle %0d after reset: s_axi_rvalid without a read", cycle - RESET_CYCLES));
-        else if (read_address == ETYPE_ADDRESS) begin
-          if (s_axi_rdata !== ETYPE_RESET || s_axi_rresp !== RESP_OKAY)
-            fail($sformatf(
-                 "first read after reset: ETYPE 0x%h resp %b, expected 0x%h resp %b",
-                 s_axi_rdata,
-                 s_axi_rresp,
-                 ETYPE_RESET,
-                 RESP_OKAY
-                 ));
-          read_done = 1'b1;
-          read_address = CMD_STATUS_ADDRESS;
-        end else begin
-          status_reads++;
-          if ($isunknown(s_axi_rdata) || s_axi_rresp !== RESP_OKAY)
-            fail($sformatf("cycle %0d after reset: CMD_STATUS 0x%h resp %b", cycle - RESET_CYCLES, s_axi_rdata,
-                           s_axi_rresp));
-          else if (s_axi_rdata[SWEEP_BUSY_BIT]) sweep_seen = 1'b1;
-          else begin
-            sweep_done = 1'b1;
-            $display("reset_check: sweep over by cycle %0d after reset, %0d reads of CMD_STATUS",
-                     cycle - RESET_CYCLES, status_reads);
-            if (!sweep_seen) fail("the first read of CMD_STATUS after reset shows no sweep running");
-          end
-        end
-        read_taken = 1'b0;
-        read_wait = 0;
-      end
-      if (s_axi_arvalid && s_axi_arready === 1'b1) begin
-        read_taken = 1'b1;
-        read_accepted = 1'b1;
-      end
-      if (read_taken && ++read_wait > READ_LIMIT) begin
-        fail($sformatf("cycle %0d after reset: a read got no response in %0d cycles", cycle - RESET_CYCLES,
-                       READ_LIMIT));
-        read_taken = 1'b0;
+  task automatic watch_reads(int unsigned cycle);
+    if (read_returned()) begin
+      if (!read_taken) fail($sformatf("cycle %0d after reset: s_axi_rvalid without a read", cycle));
+      else if (read_address == ETYPE_ADDRESS) begin
+        check_etype();
         read_done = 1'b1;
-        sweep_done = 1'b1;
+        read_address = CMD_STATUS_ADDRESS;
+      end else begin
+        status_reads++;
+        if ($isunknown(s_axi_rdata) || s_axi_rresp !== RESP_OKAY)
+          fail($sformatf("cycle %0d after reset: CMD_STATUS 0x%h resp %b", cycle, s_axi_rdata, s_axi_rresp));
+        else if (s_axi_rdata[SWEEP_BUSY_BIT]) sweep_seen = 1'b1;
+        else begin
+          sweep_done = 1'b1;
+          $display("reset_check: sweep over by cycle %0d after reset, %0d reads of CMD_STATUS", cycle,
+                   status_reads);
+          if (!sweep_seen) fail("the first read of CMD_STATUS after reset shows no sweep running");
+        end
       end
-      if (!sweep_done && cycle - RESET_CYCLES > SWEEP_LIMIT) begin
-        fail($sformatf("CMD_STATUS still shows the sweep busy %0d cycles after reset", SWEEP_LIMIT));
-        sweep_done = 1'b1;
-      end
+      read_taken = 1'b0;
+      read_wait = 0;
     end
-    if (!read_done) fail("the read of ETYPE issued in the first cycle after reset got no response");
+    note_accepted_read();
+    if (read_taken && ++read_wait > READ_LIMIT) begin
+      fail($sformatf("cycle %0d after reset: a read got no response in %0d cycles", cycle, READ_LIMIT));
+      read_taken = 1'b0;
+      read_done = 1'b1;
+      sweep_done = 1'b1;
+    end
+    if (!sweep_done && cycle > SWEEP_LIMIT) begin
+      fail($sformatf("CMD_STATUS still shows the sweep busy %0d cycles after reset", SWEEP_LIMIT));
+      sweep_done = 1'b1;
+    end
 
-    // SUMMARY
-    foreach (fault_cycles[name])
-    $display(
-        "reset_check: %s in %0d cycles from cycle %0d after reset",
-        name,
-        fault_cycles[name],
-        first_fault[name]
-    );
-    foreach (other_unknown[name])
-    $display(
-        "reset_check: %s (not a control output) unknown in %0d of %0d cycles",
-        name,
-        other_unknown[name],
-        CHECK_CYCLES
-    );
-    if (errors == 0) $display("PASS reset_check");
-    else $display("reset_check: %0d errors", errors);
-    $finish;
-  end
+    // At the last cycle checked
+    if (cycle == CHECK_CYCLES && !read_done)
+      fail("the read of ETYPE issued in the first cycle after reset got no response");
+  endtask
 
 endmodule
