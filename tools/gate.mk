@@ -50,6 +50,7 @@ gate-sim:
 # copy of the netlist, and the check must report it.
 GATE_RESET_LIST := dv/gate/tests.txt
 GATE_RESET_TB := dv/gate/cal_reset_tb.sv
+GATE_RESET_CHECK := dv/gate/cal_reset_check.svh
 GATE_RESET_TOP := cal_reset_tb
 GATE_RESET_TESTS = $(call suite_names,$(GATE_RESET_LIST))
 GATE_PROBE_PORT ?= irq
@@ -60,8 +61,8 @@ GATE_PROBE_NETLIST := $(GATE_OUT)/probe/netlist.v
 define gate_reset_run
 	@$(RUN_TEST) run --list $(or $(4),$(GATE_RESET_LIST)) --name $(1) --out $(2) --build $(BUILD) \
 	  --timeout $(GATE_TIMEOUT) --refused $(SIM_REFUSED) \
-	  --require $(3) $(GATE_CELL_FILES) $(MODEL_LIST) $(or $(5),$(GATE_RESET_TB)) \
-	  --command '$(call GATE_SIM_RUN,$(3) $(or $(5),$(GATE_RESET_TB)),$(or $(6),$(GATE_RESET_TOP)),{seed},{status})'
+	  --require $(3) $(GATE_CELL_FILES) $(MODEL_LIST) $(or $(5),$(GATE_RESET_TB)) $(GATE_RESET_CHECK) \
+	  --command '$(call GATE_SIM_RUN,+incdir+$(dir $(GATE_RESET_CHECK)) $(3) $(or $(5),$(GATE_RESET_TB)),$(or $(6),$(GATE_RESET_TOP)),{seed},{status})'
 endef
 
 # $(call gate_reset,NAME,NETLIST,OUT,TESTS,PROBE_TARGET,WRITER)

@@ -23,6 +23,11 @@ pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   NUM_CORES=$(PNR_CORES) \
   PRE_CTS_TCL=$(abspath tools/pnr_clocks.tcl)
 
+# Both blocks repair timing once more after detailed routing, before the
+# config's own step there counts the nets
+PNR_REPAIR_VARIABLES := POST_DETAIL_ROUTE_TCL=$(abspath tools/pnr_routed_repair.tcl) \
+  ROUTED_REPAIR_NEXT_TCL=$(abspath syn/pnr_unrouted.tcl)
+
 # $(call pnr_layout,NAME,WORK_HOME,NETLIST,CONFIG,VARIABLES)
 # Every run starts from the netlist, so no stage of an earlier run is reused
 define pnr_layout
@@ -52,21 +57,17 @@ pnr: synth-top-$(PNR_SIZE)
 	$(call pnr_checked,pnr,pnr-layout,$(PNR_OUT),cal_top)
 
 pnr-layout:
-	$(call pnr_layout,pnr,$(PNR_OUT),$(PNR_NETLIST),$(PNR_CONFIG))
+	$(call pnr_layout,pnr,$(PNR_OUT),$(PNR_NETLIST),$(PNR_CONFIG),$(PNR_REPAIR_VARIABLES))
 
 # Summary of the last run, without running it again
 pnr-report:
 	@$(PNR_REPORT) $(PNR_OUT)
 
 # RESOLVER
-# The whole resolver at its layout size, from its own config and SDC. Hold is
-# repaired once more after detailed routing, before the config's own step
-# there counts the nets.
+# The whole resolver at its layout size, from its own config and SDC
 PNR_NHR_CONFIG := syn/nhr_config.mk
 PNR_NHR_OUT := $(BUILD)/pnr-nhr
 PNR_NHR_NETLIST := $(SYNTH_OUT)/nhr_small/netlist.v
-PNR_NHR_VARIABLES := POST_DETAIL_ROUTE_TCL=$(abspath tools/pnr_routed_repair.tcl) \
-  ROUTED_REPAIR_NEXT_TCL=$(abspath syn/pnr_unrouted.tcl)
 
 .PHONY: pnr-nhr pnr-nhr-layout pnr-nhr-report
 
@@ -74,7 +75,7 @@ pnr-nhr: synth-nhr-top-small
 	$(call pnr_checked,pnr-nhr,pnr-nhr-layout,$(PNR_NHR_OUT),cal_nhr_top)
 
 pnr-nhr-layout:
-	$(call pnr_layout,pnr-nhr,$(PNR_NHR_OUT),$(PNR_NHR_NETLIST),$(PNR_NHR_CONFIG),$(PNR_NHR_VARIABLES))
+	$(call pnr_layout,pnr-nhr,$(PNR_NHR_OUT),$(PNR_NHR_NETLIST),$(PNR_NHR_CONFIG),$(PNR_REPAIR_VARIABLES))
 
 pnr-nhr-report:
 	@$(PNR_REPORT) --design cal_nhr_top $(PNR_NHR_OUT)
