@@ -123,7 +123,7 @@ customer's. Throughput counts each frame's bus length plus 20 bytes of preamble 
 | clear sweep after reset | `ILM_ENTRIES`/8 cycles | 512 cycles at 4,096 entries, 8,192 at 65,536 | `test` (`txn_sweep_length`) |
 | synthesis at 533 MHz (1,876 ps), ASAP7 slow corner, 65,536 entries | met | estimated slack +15 ps, 238,855 cells, 544 macros | `synth` |
 | the same at 4,096 entries | met | estimated slack +48 ps, 225,640 cells, 175 macros | `synth` |
-| layout of the whole block at 4,096 entries, setup and hold at WC and BC after detailed routing | no negative slack | not met: WC setup +49.6 ps, hold +63.4 ps; BC setup +430.9 ps, hold -18.6 ps at three punt port outputs; 504,472 standard cells, 175 macros, die 456,063 um2 | `pnr` |
+| layout of the whole block at 4,096 entries, setup and hold at WC and BC after detailed routing | no negative slack | met: WC setup +1.6 ps, hold +62.8 ps; BC setup +377.6 ps, hold +27.9 ps; 504,508 standard cells, 175 macros, die 456,063 um2 | `pnr` |
 | layout routing, whole block | every net routed, no router DRC violation | met: 0 open nets, 0 DRC violations | `pnr` |
 | layout routing, data buffer alone (`cal_dbuf`, 64 macros) | every net routed, no router DRC violation | met: 0 open nets, 0 DRC violations (hold missed, see known issues) | `pnr-units` (`pnr-unit-cal_dbuf`) |
 
@@ -132,11 +132,11 @@ testbench's one-at-a-time register writes, so it is a lower bound, and the commi
 register read, so it is an upper bound. The synthesis slack is the tool's estimate after buffering.
 The layout slacks are those of the flow's final reports, after detailed routing. Every layout with
 the two-bank storage routed with no open net and no DRC violation, and hold is what detailed routing
-moves. Before the shared units were split out of the engine, the layout met every corner with 30 ps
-of hold margin (WC setup +72 ps, hold +30 ps; BC setup +465 ps, hold +6 ps). On this tree the same
-margin left BC hold at -27.1 ps, and 60 ps of margin, now in `syn/config.mk`, leaves -18.6 ps, in
-about 16 minutes on 6 threads. Both misses are on paths from the punt queue's output register to
-`punt_data` (see known issues).
+moves. Hold is repaired with 60 ps in hand (`syn/config.mk`) after the clock tree and after global
+routing, and once more on the extracted wires of the routed design. Without that last repair the
+layout of the tree before the shared transaction core missed BC hold by 18.6 ps on three paths from
+the punt queue's output register to `punt_data`, because the clock wires that detailed routing lays
+move the latency of the port clock. The layout took 18 minutes on 4 threads.
 
 Verification results, also on this tree:
 
@@ -156,9 +156,10 @@ Verification results, also on this tree:
 | synthesized netlist against the RTL | equivalent | equivalent (exit 0), 175 macros compared at their pins | `equiv-synth` |
 | routed netlist that `make pnr` writes, against the RTL | equivalent | equivalent (exit 0), 175 macros compared at their pins, tap cells left out | `equiv` |
 
-Every row above was measured on this tree, after the move to two-bank storage and the split of the
-shared units, except `random-long`, which was last run before both. The netlists of `gate-sim`,
-`gate-reset`, `equiv-synth` and `equiv` are those of this tree's `synth` and `pnr` runs.
+Every row above was measured on this tree, after both update engines moved onto one transaction
+core, except `random-long`, which was last run before the move to two-bank storage, and `model`,
+whose models have not changed since they were run. The netlists of `gate-sim`, `gate-reset`,
+`equiv-synth` and `equiv` are those of this tree's `synth` and `pnr` runs.
 
 ## Next-hop resolver
 
@@ -255,10 +256,14 @@ two pushed labels), as the engine's figure does.
 | event effective at the select stage | at most 4 cycles, 2 by the specification | from t + 2 over 80 events | `nhr-event-latency` |
 | hash balance, 65,536 flows, groups of 2, 4, 8 and 16 paths with equal bucket counts, and 3 to 15 paths at k = 12 | every path within 10 % of the mean | worst 7.5 % (16 paths), at most 4.4 % at k = 12 | `nhr-hash-balance` |
 | clear sweep after reset | max(`NH_ENTRIES`/8, `BUCKETS`, `PATHS`) cycles | 4,104 cycles from `CMD_STATUS` reads for 4,096, 8,200 for 8,192 | `test` (`sweep_length`, `sweep_length_wide`) |
-| synthesis at 533 MHz (1,876 ps), ASAP7 slow corner, 16,384/16,384/4,096 | met | estimated slack +68 ps, 198,299 cells, 125 macros | `synth-nhr` |
-| the same at 4,096/4,096/2,048 | met | estimated slack +30 ps, 195,339 cells, 85 macros | `synth-nhr` |
-| layout at 4,096/4,096/2,048, setup and hold at WC and BC after detailed routing | no negative slack | PENDING | `pnr-nhr` |
-| layout routing | every net routed, no router DRC violation | PENDING | `pnr-nhr` |
+| synthesis at 533 MHz (1,876 ps), ASAP7 slow corner, 16,384/16,384/4,096 | met | estimated slack +38 ps, 197,369 cells, 125 macros | `synth-nhr` |
+| the same at 4,096/4,096/2,048 | met | estimated slack +54 ps, 194,558 cells, 85 macros | `synth-nhr` |
+| layout at 4,096/4,096/2,048, setup and hold at WC and BC after detailed routing | no negative slack | met: WC setup +60.9 ps, hold +41.1 ps; BC setup +440.7 ps, hold +14.0 ps; 319,230 standard cells, 85 macros, die 298,104 um2 | `pnr-nhr` |
+| layout routing | every net routed, no router DRC violation | met: 0 open nets, 0 DRC violations | `pnr-nhr` |
+
+We lay out the resolver whole at its layout size. Hold is repaired with 20 ps in hand after the clock
+tree and after global routing, and once more on the routed wires, as for the engine. The port clock
+takes one latency for both corners, so every port path carries 250 to 300 ps of extra hold padding.
 
 The update rate is limited by the testbench's one-at-a-time register writes, so it is a lower bound,
 and the commit figure includes a register read, so it is an upper bound. The event figure is read at
@@ -269,28 +274,22 @@ gives it. The sweep figures include the register reads that observe it.
 |---|---|---|---|
 | lint (Verilator `-Wall`, slang) at both sizes, register header | clean, every waiver with a reason | clean | `lint` |
 | synthesis lint | no unintended latch, loop, undriven or multiply driven net | no latch, loop, undriven or multiply driven net | `elab` |
-| model checks, unit testbenches (ingress and output, hash, lookup and protection, update engine, registers) and 33 top-level tests and the chained test | all pass | all pass | `test` (`test-nhr`, `unit-nhr`) |
-| proofs at 16 entries: drain rule, boundary within its bound, protection select | full proofs, or bounded with the depth stated | full proofs by k-induction | `formal` |
-| commit atomicity and order on the shared transaction core | full proofs, or bounded with the depth stated | bounded to depth 28, which reaches a commit of the watched entry and reads on both sides of its boundary | `formal` |
+| model checks, unit testbenches (ingress and output, hash, lookup and protection, update engine, registers) and 50 top-level tests and the chained test | all pass | all pass | `test` (`test-nhr`, `unit-nhr`) |
+| proofs at 16 next hops: commit atomicity and order on the shared transaction core, drain rule, boundary within 200 cycles, protection select | full proofs, or bounded with the depth stated | full proofs by k-induction at depth 2; the bound under the stated latency assumption (see known issues) | `formal` |
 | Murphi model of the drain rule | no error, each run within five minutes | no error found (68,956 states); each of three broken variants fails | `model` |
-| line and branch coverage of the resolver in Verilator, over its own tests | 90 % of lines and of branches, every exclusion with a reason | PENDING | `coverage` |
-| mutants drawn in the resolver's own units, in copies | every row killed, at most two waived with a reason | PENDING | `mutants` |
-| synthesized netlist at 4,096/4,096/2,048, one top-level test against the model from unknown values | passes | PENDING | `gate-sim-nhr` |
-| synthesized netlist started from unknown values | every control output known after reset | PENDING | `gate-reset-nhr` |
-| synthesized netlist against the RTL | equivalent | PENDING | `equiv-synth-nhr` |
-| routed netlist against the RTL | equivalent | PENDING | `equiv-nhr` |
+| line and branch coverage of `rtl/nhr` and the engine units it instantiates, in Verilator, over the resolver's tests | 90 % of lines and of branches, every exclusion with a reason, every cover point reached | 96.1 % of line points (1,323 of 1,377), 97.4 % of branch points (1,919 of 1,971), 19 exclusions with reasons, all 22 cover points reached | `coverage` |
+| mutants drawn in the resolver's own units (N01 to N31, deliberate test bugs each planted in a copy; N19 left the table because it did not build, and N31 was drawn) | every row killed, at most two waived with a reason | 30 of 30 killed, none waived | `mutants` |
+| synthesized netlist at 4,096/4,096/2,048, `random_1` against the model from unknown values | passes | passes, 14,975 input beats, tshark checked 3,910 frames | `gate-sim-nhr` |
+| synthesized netlist started from unknown values | every control output known after reset | every control output known after reset, with idle inputs at 0 and at X; a copy with `irq` left unknown is reported | `gate-reset-nhr` |
+| synthesized netlist against the RTL | equivalent | equivalent (exit 0), 85 macros compared at their pins | `equiv-synth-nhr` |
+| routed netlist that `make pnr-nhr` writes, against the RTL | equivalent | equivalent (exit 0), 85 macros compared at their pins, tap cells left out | `equiv-nhr` |
 
 ## Known issues
 
 ### MPLS engine
 
-- `make pnr` misses hold at the BC corner by 18.6 ps on this tree, on three paths from the punt
-  queue's output register to `punt_data` outputs, whose port delays follow the clock tree through a
-  virtual clock. Routing closes (no open net, no DRC violation) and every other corner is met. Two
-  layouts were made on this tree, with 30 ps and 60 ps of hold margin (-27.1 ps and -18.6 ps). The
-  same flow met every corner before the shared units were split out of the engine, so the miss is
-  one of placement and hold repair on a changed netlist, not of routing. Hold repair aimed at the
-  port paths, or the punt output register placed near its ports, is the likely fix.
+- The engine's layout meets WC setup by 1.6 ps only. The synthesis estimate at the same size is
+  +48 ps.
 - At a machine load average of 15 to 20 the editor's `punt` bound runs close to its 600 s limit. In
   one such run it ran past the limit and failed, alone it passed in 554 s, and in the last `.ci/run`
   it passed in 328 s. The editor is not changed here.
@@ -324,19 +323,17 @@ gives it. The sweep figures include the register reads that observe it.
 
 ### Next-hop resolver
 
-- The resolver is not yet closed as the engine is. Its line and branch coverage is not measured
-  (`make coverage` covers the engine's tests, and the resolver's testbench runs in Verilator with
-  `tb-nhr-verilator` but joins no coverage run), it has no drawn mutants, and it has not been laid
-  out, proved equal as a netlist or run at gate level.
-- The commit atomicity proof on the resolver's update engine is bounded to depth 28, not a full
-  proof. It reaches one commit of the watched entry, not its retire pass or a second commit. The
-  engine's full atomicity and content proofs run on the same shared core with the engine's decode.
-- The boundary bound proof assumes that every frame completes its path read within 144 cycles of
-  being numbered. That figure comes from the latency table and the in-flight limit by argument, not
-  from a proof. A bound checker asserts it, and the 200-cycle bound, in every resolver test.
-- The synthesis margin is small at the layout size (+30 ps estimated after buffering, -184 ps before
-  it, `synth-nhr`). The worst paths run from the merge's pipe pointer through the output's element
-  walk into its element buffer.
+- The boundary bound proof assumes that every frame completes its path read within 198 cycles of
+  being numbered, and so proves the specification's 200 cycles. The pipes give at most 144 cycles by
+  an argument from the latency table and the in-flight limit, not by a proof, and a bound checker
+  asserts the 144 cycles, and the 200-cycle bound, in every resolver test. The atomicity proof's
+  invariant that the two sweeps run in lockstep holds at its sizes only, where the three tables take
+  equally long to sweep.
+- The synthesis margin is small (+38 ps at the default size and +54 ps at the layout size, estimated
+  after buffering, and -205 ps and -243 ps before it, `synth-nhr`). The worst unbuffered paths run
+  from the data FIFO's read pointer through its bank select to the address pins of its 33 macros in
+  a bank, and from the merge's pipe pointer through the output's element walk into its element
+  buffer. The layout meets setup with +60.9 ps at WC.
 - `CMD_STATUS` level can exceed the FIFO depth by up to 15, because the write queues report landing
   only as a whole and a write counts until both queues have drained. The specification states it.
 - The `planted` test switches off the checkers bound into the design once it plants values that no
@@ -374,9 +371,9 @@ Rumur (Debian package `rumur`), and the layout and gate-level targets need OpenR
 | `lint` | Verilator `-Wall` and slang on the engine's shipped build at 65,536 and 4,096 entries and on the resolver's at its default and test sizes, and the check of both register headers |
 | `elab` | synthesis lint of both blocks at the same sizes: no latch, combinational loop, undriven or multiply driven net |
 | `test` | the reference model's own checks, unit testbenches of the ingress, the update engine and the two-port RAM wrappers, and every top-level test of `dv/tb/tests.txt`, in the simulator with assertions on and random initial state; tshark checks the output label stacks. Also the resolver's model checks, unit testbenches and top-level tests (`test-nhr`, `unit-nhr`, see below) |
-| `coverage` | the engine's top-level and unit tests in Verilator, line and branch coverage of `rtl/` |
+| `coverage` | the top-level and unit tests of each block in Verilator, line and branch coverage of each block's RTL, each held to 90 % on its own |
 | `formal` | SymbiYosys proofs of the engine and the resolver at 16 entries, and the editor buffer bounds (see [dv/formal/README.rst](dv/formal/README.rst)) |
-| `mutants` | the 30 rows of `dv/mutants/mutants.tsv` and the targeted rows of `dv/mutants/targeted.tsv`, deliberate test bugs each planted in a copy and run against its test |
+| `mutants` | the 60 rows of `dv/mutants/mutants.tsv` (30 for each block) and the targeted rows of `dv/mutants/targeted.tsv`, deliberate test bugs each planted in a copy and run against its test |
 | `model` | the two Murphi models of the transaction protocol and the model of the resolver's drain rule |
 | `throughput`, `latency`, `update-rate`, `commit-latency` | the target measurements, reported in `build/reports/` |
 | `random-long` | the random test on four seeds of about two million frames each |
@@ -387,8 +384,10 @@ Rumur (Debian package `rumur`), and the layout and gate-level targets need OpenR
 | `pnr` | synthesis at 4,096 entries, then placement and routing of the whole engine under the stock OpenROAD flow from [syn/config.mk](syn/config.mk) and [syn/cal_top.sdc](syn/cal_top.sdc); `pnr-units` lays out unit by unit from the same config |
 | `gate-sim`, `gate-reset` | the engine's synthesized netlist at 4,096 entries in the simulator: one top-level test against the reference model, and reset from unknown values |
 | `equiv`, `equiv-synth` | the engine's routed (or synthesized) netlist proved equal to the RTL at 4,096 entries |
+| `pnr-nhr`, `gate-sim-nhr`, `gate-reset-nhr`, `equiv-nhr`, `equiv-synth-nhr` | the same for the resolver at its layout size, from [syn/nhr_config.mk](syn/nhr_config.mk) and [syn/cal_nhr_top.sdc](syn/cal_nhr_top.sdc) |
 
 Most engine tests run at 4,096 entries, and the tests whose names end in `_full` run it at 65,536.
 The resolver's tests run at `NH_ENTRIES` and `BUCKETS` 4,096 and `PATHS` 2,048 unless a test sets
 other sizes. The engine's layout runs the ILM at 4,096 entries, from the same config and SDC as
-every other run.
+every other run, and the resolver's runs at 4,096 next hops and buckets and 2,048 paths, from its own
+config and SDC.
