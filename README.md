@@ -277,7 +277,7 @@ gives it. The sweep figures include the register reads that observe it.
 | model checks, unit testbenches (ingress and output, hash, lookup and protection, update engine, registers) and 50 top-level tests and the chained test | all pass | all pass | `test` (`test-nhr`, `unit-nhr`) |
 | proofs at 16 next hops: commit atomicity and order on the shared transaction core, drain rule, boundary within 200 cycles, protection select | full proofs, or bounded with the depth stated | full proofs by k-induction at depth 2; the bound under the stated latency assumption (see known issues) | `formal` |
 | Murphi model of the drain rule | no error, each run within five minutes | no error found (68,956 states); each of three broken variants fails | `model` |
-| line and branch coverage of `rtl/nhr` and the engine units it instantiates, in Verilator, over the resolver's tests | 90 % of lines and of branches, every exclusion with a reason, every cover point reached | 96.1 % of line points (1,323 of 1,377), 97.4 % of branch points (1,919 of 1,971), 19 exclusions with reasons, all 22 cover points reached | `coverage` |
+| line and branch coverage of `rtl/nhr` and the engine units it instantiates, in Verilator, over the resolver's tests | 90 % of lines and of branches, every exclusion with a reason, every cover point reached | 98.3 % of line points (1,353 of 1,377), 98.4 % of branch points (1,940 of 1,971), 19 exclusions with reasons, all 22 cover points reached | `coverage` |
 | mutants drawn in the resolver's own units (N01 to N31, deliberate test bugs each planted in a copy; N19 left the table because it did not build, and N31 was drawn) | every row killed, at most two waived with a reason | 30 of 30 killed, none waived | `mutants` |
 | synthesized netlist at 4,096/4,096/2,048, `random_1` against the model from unknown values | passes | passes, 14,975 input beats, tshark checked 3,910 frames | `gate-sim-nhr` |
 | synthesized netlist started from unknown values | every control output known after reset | every control output known after reset, with idle inputs at 0 and at X; a copy with `irq` left unknown is reported | `gate-reset-nhr` |
@@ -290,9 +290,9 @@ gives it. The sweep figures include the register reads that observe it.
 
 - The engine's layout meets WC setup by 1.6 ps only. The synthesis estimate at the same size is
   +48 ps.
-- At a machine load average of 15 to 20 the editor's `punt` bound runs close to its 600 s limit. In
-  one such run it ran past the limit and failed, alone it passed in 554 s, and in the last `.ci/run`
-  it passed in 328 s. The editor is not changed here.
+- Under other work on the machine (load average 15 to 40) the editor's `punt` bound, the engine's
+  `order` proof and the resolver's `nhr_atomic` can run past their time limits, and each passed when
+  run again alone. In the last `.ci/run` they passed in 149 s, 172 s and 41 s.
 - Laid out alone, the data buffer routes clean but misses hold (BC -110 ps, WC -2.85 ps at its
   own read-data ports), because hold repair stopped at its limit of 9,428 buffers. The unit run was
   made before the hold margin was set, and of `make pnr-units` only `pnr-unit-cal_dbuf` was run.
