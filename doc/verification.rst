@@ -211,7 +211,7 @@ failures below. The probes are not part of CI.
      - exit 1 each, naming the file and line
    * - ``make coverage``
      - Verilator replaced by ``false``
-     - every build fails, 95 tests have no result, exit 2
+     - the models do not compile without Verilator's DPI header, so no build starts, exit 2
    * - ``dv/mutants/draw.py``
      - seed file missing
      - exit 1
