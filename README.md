@@ -71,6 +71,8 @@ generated header [sw/cal_regs.h](sw/cal_regs.h).
 - Transactions: BLOCK, STAGE, COMMIT and ABORT through a 16-entry command FIFO. A commit takes
   effect at an exact sequence boundary, and its retire pass overlaps the next transaction with fold.
   Transactions hold up to 256 entries, with poisoning and abort, and a clear sweep runs after reset.
+  The update engine is the transaction core (`cal_txn_core`) that the resolver shares, with the
+  engine's own label decode and write port.
 - Editor: SWAP, SWAP_PUSH1, SWAP_PUSH2, and POP above and of the bottom label, with TTL and TC by
   uniform or pipe mode. Bytes are realigned across segments and beats with two frames a beat, and a
   packer sends at most two starts a beat under output ready.
