@@ -114,7 +114,10 @@ checks, the long measurements, ``random-long`` and every netlist check below run
   may name a block (``resolver:FILE:LINE``) where a shared unit's arm is tied off in the resolver
   and reached in the engine. An exclusion that matches no point, or whose point is hit, fails the
   target. A point counts once for each instance path and build, and case items count as lines. The
-  chained test does not run under coverage.
+  chained test does not run under coverage. The coverage runs start every variable at zero, because
+  with random values the registers behind ``$past`` start random and the reset assertions fire in
+  the first cycle, so the figures come from that start only. The simulator's runs under
+  ``make test`` start from a random state.
 - ``make formal`` runs the SymbiYosys proofs of the engine and of the resolver at 16 entries, with
   reset in any cycle and refused pushes (``dv/formal/README.rst``). For the engine, result order,
   progress, commit atomicity, defined operations, command FIFO order with the refusal rule and the
