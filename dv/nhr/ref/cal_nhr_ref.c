@@ -25,6 +25,11 @@
 #define EVENT_TO_SELECT 2
 #define COMMAND_TO_SELECT 2
 
+/* No pipe stalls, so a boundary passes within 200 cycles of its commit. A frame therefore ends its
+   path read at most 200 cycles after it takes its number, and selects in the row after. */
+#define NUMBER_TO_PATH_READ 200
+#define PATH_READ_TO_SELECT 1
+
 #define KIND_NONE 0
 #define KIND_IPV4 1
 #define KIND_IPV6 2
@@ -1670,6 +1675,9 @@ int cal_nhr_ref_frame(unsigned seq, int len, unsigned nh, int flags, unsigned wi
   }
   t.select_first = add_cycles(window_cycle, WINDOW_TO_SELECT);
   t.select_last = out_cycle > SELECT_TO_OUT ? out_cycle - SELECT_TO_OUT : 0;
+  if (t.select_last > add_cycles(window_cycle, NUMBER_TO_PATH_READ + PATH_READ_TO_SELECT)) {
+    t.select_last = add_cycles(window_cycle, NUMBER_TO_PATH_READ + PATH_READ_TO_SELECT);
+  }
   if (t.select_last < t.select_first) {
     t.select_last = t.select_first;
   }

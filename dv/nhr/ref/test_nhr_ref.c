@@ -799,6 +799,32 @@ static void test_resolution(void) {
   CHECK_EQ(cal_nhr_ref_sticky(), 0x80000000u | CAL_NHR_CAUSE_PATH_DOWN);
 }
 
+/* SELECT BOUND UNDER A LONG OUTPUT STALL */
+static void test_select_bound(void) {
+  static const hop_t primary = {1, 0x123, 0x4567, 3};
+  static const hop_t backup = {1, 0x321, 0x7654, 4};
+  frame_t frame;
+
+  cal_nhr_ref_init(NH_ENTRIES, BUCKETS, PATHS);
+  plain_frame(&frame);
+  CHECK_EQ(path_at(10, 5, primary, backup), 0);
+  CHECK_EQ(push_at(11, 7, stage_w1(CAL_NHR_SLOT_PATH, 5, 0), 0, (unsigned)CAL_NHR_OPC_STAGE << 28), 0);
+  CHECK_EQ(push_at(12, 0, 0, 0, (unsigned)CAL_NHR_OPC_COMMIT << 28), CAL_NHR_PUSH_COMMITS);
+  cal_nhr_ref_settle(100);
+  CHECK_EQ(cal_nhr_ref_boundary(0, 0), 0);
+  CHECK_EQ(protection_at(200, CAL_NHR_OPC_UP, 3), 0);
+  CHECK_EQ(protection_at(201, CAL_NHR_OPC_UP, 4), 0);
+  cal_nhr_ref_settle(300);
+
+  /* an event at 1000 is seen from select 1002, and a window at 800 selects by 1001 */
+  cal_nhr_ref_event(3, 1000);
+  CHECK_EQ(frame_check(0, &frame, 7, 0, 800, 3000, 1, primary, 0), 1);
+  CHECK_EQ(frame_check(1, &frame, 7, 0, 800, 3000, 1, backup, 1), 0);
+  CHECK_EQ(frame_check(2, &frame, 7, 0, 801, 3000, 1, primary, 0), 1);
+  CHECK_EQ(frame_check(3, &frame, 7, 0, 801, 3000, 1, backup, 1), 1);
+  CHECK_EQ(frame_check(4, &frame, 7, 0, 1000, 3000, 1, primary, 0), 0);
+}
+
 /* GROUPS, PLAIN WRITES AND THE DRAIN RULE */
 static void test_groups(void) {
   hop_t hops[4];
@@ -1325,6 +1351,7 @@ int main(int argc, char **argv) {
   test_hash();
   test_transactions();
   test_resolution();
+  test_select_bound();
   test_groups();
   test_boundary();
   test_landed_writes();

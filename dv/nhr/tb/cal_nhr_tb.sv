@@ -129,9 +129,9 @@ module cal_nhr_tb
   `CAL_NHR_TB_PLANT(g_plant_shadow, 0, TABLE_SHADOW, NH_ENTRIES / 8, u_dut.u_update.u_core.u_rmw.u_shadow)
 `undef CAL_NHR_TB_PLANT
 
-  // Checkers bound into the design follow the tables through the commands, which planted content
-  // bypasses, so they are switched off once a test plants.
-  always @(posedge backdoor.planted) $assertoff(0, u_dut);
+  // The formal-properties checker keeps its own image of the tables, written by the commands only,
+  // and planted content bypasses them. It alone is switched off once a test plants.
+  always @(posedge backdoor.planted) $assertoff(0, u_dut.u_formal_props_chk);
 
   initial begin
     backdoor.available = 1'b1;

@@ -55,6 +55,8 @@ class cal_nhr_tb_env;
   // Watchdog
   longint last_progress;
   int hang_cycles = 20000;
+  int hold_cycles = 25000;    // limits_fill holds the output for up to 20000 cycles
+  longint hold_start;
   longint cycle_limit = 4000000;
   int drain_cycles = 4000;
 
@@ -239,7 +241,14 @@ class cal_nhr_tb_env;
   function void watchdog();
     if (scoreboard.idle() && !driver.busy()) last_progress = cycle;
     if (monitor.last_transfer == cycle || driver.last_taken == cycle) last_progress = cycle;
-    if (ready.stall_left > 0 || ready.hold_low) last_progress = cycle;
+    if (ready.stall_left > 0 && !ready.hold_low) last_progress = cycle;
+    if (!ready.hold_low) hold_start = cycle;
+    if (cycle - hold_start > hold_cycles) begin
+      scoreboard.fail($sformatf("out_ready held low for more than %0d cycles with %0d frames outstanding",
+                                hold_cycles, scoreboard.pending()));
+      summary();
+      $fatal(1, "TEST FAILED: output held");
+    end
     if (cycle - last_progress > hang_cycles) begin
       scoreboard.fail($sformatf("no progress for %0d cycles with %0d frames outstanding", hang_cycles,
                                 scoreboard.pending()));
@@ -519,6 +528,11 @@ class cal_nhr_tb_env;
   task finish();
     drain();
     check_all();
+
+    // A frame cut by reset is forgotten by the monitor, so only a start left open now counts
+    if (monitor.open != null)
+      scoreboard.fail($sformatf("output frame started at edge %0d has no end after the drain",
+                                monitor.open.start_cycle));
     close_files();
     summary();
     if (scoreboard.errors == 0) begin

@@ -4,6 +4,7 @@ class cal_nhr_tb_scoreboard;
   // Knobs
   int max_reports = 20;
   int judge_delay = 8;        // cycles an output frame waits, so that pushes reach the model first
+  int window_to_out_last = 204; // numbering to path read 200, select 1, select to output 3
   bit verbose;
   bit keep_history;           // keep every accepted frame for the test to inspect
 
@@ -183,13 +184,19 @@ class cal_nhr_tb_scoreboard;
     return accepted.size();
   endfunction
 
+  // A frame that never left was dropped at the latest when its start could last have left
+  function longint last_out_cycle(cal_nhr_tb_frame frame);
+    longint latest = frame.window_cycle + window_to_out_last;
+    return latest < cycle ? latest : cycle;
+  endfunction
+
   // Whatever is still accepted once the output has been quiet was dropped
   function void drain_end();
     while (seen.size() > 0) match_one();
     foreach (accepted[i]) begin
       if (!accepted[i].ended && !accepted[i].aborted)
         fail($sformatf("%s never ended at the input", accepted[i].describe()));
-      judge(accepted[i], 0, null, cycle);
+      judge(accepted[i], 0, null, last_out_cycle(accepted[i]));
     end
     accepted.delete();
   endfunction

@@ -338,10 +338,13 @@ gives it. The sweep figures include the register reads that observe it.
   buffer. The layout meets setup with +60.9 ps at WC.
 - `CMD_STATUS` level can exceed the FIFO depth by up to 15, because the write queues report landing
   only as a whole and a write counts until both queues have drained. The specification states it.
-- The `planted` test switches off the checkers bound into the design once it plants values that no
-  command could write, because the proof properties' checker follows the tables through commands.
-  The simulator warns in every resolver run that the backdoor adds a second writer to the macro
-  models.
+- The `planted` test switches off the proof properties' checker once it plants values that no command
+  could write, because that checker follows the tables through commands. Every other bound checker
+  stays on. The simulator warns in every resolver run that the backdoor adds a second writer to the
+  macro models.
+- No simulation test puts a protection change inside a frame's select window while the output is
+  stalled for long, so the model's cap on that window (200 cycles from numbering, which the
+  specification's boundary bound implies) is checked by the model's own directed checks only.
 - The unit testbench of the resolver's update engine checks against a model of its own, which was
   written alongside the RTL and so is not independent of it. The top-level tests, against the
   reference model, are.
