@@ -273,15 +273,19 @@ of classes (``dv/nhr/tb``) that reuses the engine's clock, reset and AXI interfa
   allows.
 - The event driver drives the four protection lanes. The model accepts the old or the new
   protection state only for frames whose select stage may lie on either side of the event, from the
-  window's completion cycle (select at ``w + 18`` at the earliest) and the cycle the start left.
+  window's completion cycle (select at ``w + 18`` at the earliest, and at ``w + 201`` at the latest,
+  which the 200-cycle boundary bound implies) and the cycle the start left.
 - The scoreboard matches output frames with input frames in arrival order, checks every byte, the
   destination, adjacency, backup flag, TTL metadata, port and error, and at quiet points every
-  counter and ``STICKY`` exactly. A cycle watchdog fails a test that hangs.
+  counter and ``STICKY`` exactly. A test fails when a frame is still open on the output at its
+  end. A cycle watchdog fails a test that hangs, and ``out_ready`` held low counts as no progress
+  after 25,000 cycles.
 - Tests that write key lines are checked by tshark (``dv/nhr/scripts/tshark_nhr_check.py``), which
   decodes each frame's hash fields and compares them with the key the model built.
 - Bound checkers (``dv/nhr/checkers``) carry concurrent assertions on every unit's handshakes,
-  FIFOs and invariants, and run in every test. Every test starts the resolver from a random
-  two-state state drawn from its seed.
+  FIFOs and invariants, and run in every test. ``planted`` switches off only the checker that
+  follows the tables through commands once it plants content no command could write. Every test
+  starts the resolver from a random two-state state drawn from its seed.
 
 Unit testbenches exist for the ingress and output, the hash, the lookup with the protection state,
 the update engine and the register block (``dv/nhr/unit``). The hash testbench compares every key and
