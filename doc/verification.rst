@@ -274,7 +274,8 @@ of classes (``dv/nhr/tb``) that reuses the engine's clock, reset and AXI interfa
 - The event driver drives the four protection lanes. The model accepts the old or the new
   protection state only for frames whose select stage may lie on either side of the event, from the
   window's completion cycle (select at ``w + 18`` at the earliest, and at ``w + 201`` at the latest,
-  which the 200-cycle boundary bound implies) and the cycle the start left.
+  which the 200-cycle boundary bound implies) and the cycle the start left. In the same way a
+  frame's table reads fall between ``w`` and ``w + 200``, whatever ``out_ready`` does.
 - The scoreboard matches output frames with input frames in arrival order, checks every byte, the
   destination, adjacency, backup flag, TTL metadata, port and error, and at quiet points every
   counter and ``STICKY`` exactly. A test fails when a frame is still open on the output at its

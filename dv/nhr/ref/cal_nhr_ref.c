@@ -26,7 +26,8 @@
 #define COMMAND_TO_SELECT 2
 
 /* No pipe stalls, so a boundary passes within 200 cycles of its commit. A frame therefore ends its
-   path read at most 200 cycles after it takes its number, and selects in the row after. */
+   path read, and with it every table read, at most 200 cycles after it takes its number, and
+   selects in the row after. */
 #define NUMBER_TO_PATH_READ 200
 #define PATH_READ_TO_SELECT 1
 
@@ -1670,6 +1671,9 @@ int cal_nhr_ref_frame(unsigned seq, int len, unsigned nh, int flags, unsigned wi
 
   t.read_first = window_cycle;
   t.read_last = out_cycle > 0 ? out_cycle - 1 : 0;
+  if (t.read_last > add_cycles(window_cycle, NUMBER_TO_PATH_READ)) {
+    t.read_last = add_cycles(window_cycle, NUMBER_TO_PATH_READ);
+  }
   if (drain_limit(seq) < t.read_last) {
     t.read_last = drain_limit(seq);
   }

@@ -825,6 +825,41 @@ static void test_select_bound(void) {
   CHECK_EQ(frame_check(4, &frame, 7, 0, 1000, 3000, 1, primary, 0), 0);
 }
 
+/* READ BOUND UNDER A LONG OUTPUT STALL */
+static void test_read_bound(void) {
+  static const hop_t primary = {1, 0x123, 0x4567, 3};
+  static const hop_t backup = {1, 0x321, 0x7654, 4};
+  static const hop_t moved = {1, 0x124, 0x4568, 3};
+  static const hop_t grouped = {1, 0x125, 0x4569, 3};
+  frame_t frame;
+
+  cal_nhr_ref_init(NH_ENTRIES, BUCKETS, PATHS);
+  plain_frame(&frame);
+  CHECK_EQ(path_at(10, 5, primary, backup), 0);
+  CHECK_EQ(path_at(11, 6, grouped, backup), 0);
+  CHECK_EQ(bucket_at(12, 16, 1, 1, 6, 0, 0, 0), 0);
+  CHECK_EQ(push_at(13, 7, stage_w1(CAL_NHR_SLOT_PATH, 5, 0), 0, (unsigned)CAL_NHR_OPC_STAGE << 28), 0);
+  CHECK_EQ(push_at(14, 8, stage_w1(CAL_NHR_SLOT_GROUP, 16, 0), 0, (unsigned)CAL_NHR_OPC_STAGE << 28), 0);
+  CHECK_EQ(push_at(15, 0, 0, 0, (unsigned)CAL_NHR_OPC_COMMIT << 28), CAL_NHR_PUSH_COMMITS);
+  cal_nhr_ref_settle(100);
+  CHECK_EQ(cal_nhr_ref_boundary(0, 0), 0);
+  CHECK_EQ(protection_at(200, CAL_NHR_OPC_UP, 3), 0);
+  CHECK_EQ(protection_at(201, CAL_NHR_OPC_UP, 4), 0);
+  cal_nhr_ref_settle(300);
+
+  /* in-place writes at 1001 are past the last read of a window at 800, not of one at 801 */
+  CHECK_EQ(path_at(1001, 5, moved, backup), 0);
+  CHECK_EQ(bucket_at(1001, 16, 1, 0, 6, 0, 0, 0), 0);
+  CHECK_EQ(frame_check(0, &frame, 7, 0, 800, 3000, 1, primary, 0), 1);
+  CHECK_EQ(frame_check(1, &frame, 7, 0, 800, 3000, 1, moved, 0), 0);
+  CHECK_EQ(frame_check(2, &frame, 8, 0, 800, 3000, 1, grouped, 0), 1);
+  CHECK_EQ(frame_check(3, &frame, 8, 0, 800, 3000, 0, no_hop, 0), 0);
+  CHECK_EQ(frame_check(4, &frame, 7, 0, 801, 3000, 1, primary, 0), 1);
+  CHECK_EQ(frame_check(5, &frame, 7, 0, 801, 3000, 1, moved, 0), 1);
+  CHECK_EQ(frame_check(6, &frame, 8, 0, 801, 3000, 1, grouped, 0), 1);
+  CHECK_EQ(frame_check(7, &frame, 8, 0, 801, 3000, 0, no_hop, 0), 1);
+}
+
 /* GROUPS, PLAIN WRITES AND THE DRAIN RULE */
 static void test_groups(void) {
   hop_t hops[4];
@@ -867,7 +902,7 @@ static void test_groups(void) {
   CHECK_EQ(push_at(5200, 0, 0, 0, (unsigned)CAL_NHR_OPC_COMMIT << 28), CAL_NHR_PUSH_COMMITS);
   CHECK_EQ(cal_nhr_ref_boundary(1, seq + 1), 0);
   CHECK_EQ(cal_nhr_ref_retired(1, 5300), 0);
-  CHECK_EQ(bucket_at(5400, 10, 1, 0x1, 11, 0, 0, 0), 0);
+  CHECK_EQ(bucket_at(5340, 10, 1, 0x1, 11, 0, 0, 0), 0);
   CHECK_EQ(frame_check(seq++, &frame, 0, 0, 5150, 5500, 1, hops[1], 0), 0);
   CHECK_EQ(frame_check(seq++, &frame, 0, 0, 5150, 5500, 1, hops[1], 0), 1);
   CHECK_EQ(frame_check(seq++, &frame, 0, 0, 5160, 5510, 1, hops[3], 0), 1);
@@ -1352,6 +1387,7 @@ int main(int argc, char **argv) {
   test_transactions();
   test_resolution();
   test_select_bound();
+  test_read_bound();
   test_groups();
   test_boundary();
   test_landed_writes();

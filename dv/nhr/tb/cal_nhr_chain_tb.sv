@@ -224,7 +224,8 @@ module cal_nhr_chain_tb #(
   // TEST
   // The engine's ILM gives next hops 0x100 to 0x1FF, each of which the resolver sends to a path or a
   // group. Engine frames are checked by the engine's model on the link, and the resolver's results
-  // by the resolver's model at its output.
+  // by the resolver's model at its output. The resolver's watchdog runs in its clocked loop, so a
+  // held output fails here as in the resolver's own tests.
   initial begin
     cal_tb_pkg::cal_tb_env engine;
     cal_nhr_tb_pkg::cal_nhr_tb_env resolver;
@@ -275,6 +276,9 @@ module cal_nhr_chain_tb #(
     engine.check_sticky();
     resolver.drain();
     resolver.check_all();
+    if (resolver.monitor.open != null)
+      resolver.scoreboard.fail($sformatf("output frame started at edge %0d has no end after the drain",
+                                         resolver.monitor.open.start_cycle));
     engine.summary();
     resolver.summary();
     if (resolver.scoreboard.forwarded < frames / 2)

@@ -342,9 +342,9 @@ gives it. The sweep figures include the register reads that observe it.
   could write, because that checker follows the tables through commands. Every other bound checker
   stays on. The simulator warns in every resolver run that the backdoor adds a second writer to the
   macro models.
-- No simulation test puts a protection change inside a frame's select window while the output is
-  stalled for long, so the model's cap on that window (200 cycles from numbering, which the
-  specification's boundary bound implies) is checked by the model's own directed checks only.
+- No simulation test puts a protection change or a table write inside a frame's window while the
+  output is stalled for long, so the model's caps on those windows (200 cycles from numbering, which
+  the specification's boundary bound implies) are checked by the model's own directed checks only.
 - The unit testbench of the resolver's update engine checks against a model of its own, which was
   written alongside the RTL and so is not independent of it. The top-level tests, against the
   reference model, are.
