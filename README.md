@@ -294,7 +294,7 @@ gives it. The sweep figures include the register reads that observe it.
   +48 ps.
 - Under other work on the machine (load average 15 to 40) the editor's `punt` bound, the engine's
   `order` proof and the resolver's `nhr_atomic` can run past their time limits, and each passed when
-  run again alone. In the last `.ci/run` they passed in 149 s, 172 s and 41 s.
+  run again alone. In the last `.ci/run` they passed in 176 s, 207 s and 39 s.
 - Laid out alone, the data buffer routes clean but misses hold (BC -110 ps, WC -2.85 ps at its
   own read-data ports), because hold repair stopped at its limit of 9,428 buffers. The unit run was
   made before the hold margin was set, and of `make pnr-units` only `pnr-unit-cal_dbuf` was run.
