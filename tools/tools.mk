@@ -16,6 +16,9 @@ SIM_RUN = $(SIM_IN_BUILD) $(SIM) sim $(1) --top $(2) --seed $(3) --stop-after-er
 # First word of the status file when the sources did not build
 SIM_REFUSED := refused
 
+# Exits 0 when a run's status file shows that it ended and reported errors or a fatal
+SIM_REPORTED := tools/sim-reported
+
 # SYNTHESIS LINT
 SYNTH := gatesyn
 SYNTH_LINT := tools/elab
