@@ -306,7 +306,7 @@ mutants-draw:
 mutants:
 	$(PYTHON) dv/mutants/run.py --table $(MUTANT_TABLE) --table $(MUTANT_TARGETED) \
 	  --enabled $(MUTANT_ENABLED) --out $(BUILD)/mutants --timeout $(TEST_TIMEOUT) --jobs $(MUTANT_JOBS) \
-	  $(MUTANT_IDS)
+	  --reported-check '$(SIM_REPORTED)' $(MUTANT_IDS)
 
 # MEASUREMENTS, LONG RUNS AND COVERAGE
 # These includes use the test variables above, so they come last.

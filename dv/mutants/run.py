@@ -3,6 +3,7 @@ import argparse
 import concurrent.futures
 import glob
 import os
+import shlex
 import shutil
 import subprocess
 import sys
@@ -49,19 +50,9 @@ def plant(root, row):
     return True
 
 
-# The simulator's status file of a run that ended, with its error count and how it ended
-def reported_failure(status_path):
-    if not os.path.isfile(status_path):
-        return False
-    with open(status_path, encoding="utf-8") as handle:
-        counted, ended = ([line.split() for line in handle] + [[""], [""]])[:2]
-    return (len(counted) == 2 and counted[0] in ("ran", "stopped") and ended[0] in ("finish", "fatal", "errors")
-            and (counted[1] != "0" or ended[0] == "fatal"))
-
-
 # The test's own make rule in the copy, and the verdict of its result file. A resolver test is
 # named suite/test, and its result file is the goal.
-def run_test(root, test, timeout):
+def run_test(root, test, timeout, reported_check):
     suite, _, name = test.rpartition("/")
     pattern = os.path.join(root, "build", "test", suite or "*", name + ".result")
     for stale in glob.glob(pattern):
@@ -82,7 +73,7 @@ def run_test(root, test, timeout):
 
     # Only an assertion, the testbench's checks or its watchdog, or the output check kill a row
     if fields[2] == "FAIL" and not fields[4].startswith("output check") \
-            and not reported_failure(results[0][:-len("result")] + "status"):
+            and subprocess.call(shlex.split(reported_check) + [results[0][:-len("result")] + "status"]) != 0:
         return "UNREPORTED", fields[4]
     return fields[2], fields[4]
 
@@ -95,6 +86,8 @@ def main():
     parser.add_argument("--out", required=True)
     parser.add_argument("--timeout", type=int, default=600, help="wall-clock seconds a test")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--reported-check", required=True,
+                        help="command that exits 0 when the status file it is given shows a reported failure")
     parser.add_argument("ids", nargs="*", help="run these rows only")
     args = parser.parse_args()
 
@@ -120,7 +113,7 @@ def main():
 
     # Each catching test must pass on the unchanged tree, or its kills mean nothing
     copy_tree(os.path.join(args.out, "baseline"))
-    baseline = {test: run_test(os.path.join(args.out, "baseline"), test, args.timeout)
+    baseline = {test: run_test(os.path.join(args.out, "baseline"), test, args.timeout, args.reported_check)
                 for test in sorted({row["test"] for row in rows if row["test"] != "-"})}
 
     def one(row):
@@ -132,7 +125,7 @@ def main():
         copy_tree(root)
         if not plant(root, row):
             return "line gone", f"{row['file']}:{row['line']} does not hold the old text"
-        verdict, note = run_test(root, row["test"], args.timeout)
+        verdict, note = run_test(root, row["test"], args.timeout, args.reported_check)
         return OUTCOMES.get(verdict, "cannot run"), note
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
