@@ -4,7 +4,8 @@ module cal_punt_place
 #(
     parameter int unsigned ROW_W = $clog2(PUNT_BEATS),
     parameter int unsigned PTR_W = ROW_W + 1,
-    parameter int unsigned RUNS  = SEGS + 2
+    parameter int unsigned RUNS  = SEGS + 2,
+    parameter int unsigned LANE_W = $clog2(SEGS)
 ) (
     input  logic                              clk,
     input  logic                              rst,
@@ -22,10 +23,9 @@ module cal_punt_place
     output logic       [ RUNS-1:0]            run_valid,     // row descriptor writes, beat order
     output logic       [ RUNS-1:0][ROW_W-1:0] run_row,
     output logic       [ RUNS-1:0][ SEGS-1:0] run_lanes,
+    output logic       [ RUNS-1:0][LANE_W-1:0] run_rot,      // lane of the row's first segment
     output logic       [ RUNS-1:0]            run_start
 );
-
-  localparam int unsigned LANE_IDX_W = $clog2(SEGS);
 
   // Slot 0 is the frame open at the start of a beat, slot j the frame of the j-th start
   localparam int unsigned SLOTS = SEGS + 1;
@@ -37,10 +37,10 @@ module cal_punt_place
 
   typedef logic [PTR_W-1:0] ptr_t;
   typedef logic [ROW_W-1:0] row_t;
-  typedef logic [LANE_IDX_W-1:0] lane_t;
-  typedef logic [LANE_IDX_W:0] fill_t;  // 0 to SEGS
-  localparam int unsigned FILLS = 2 ** (LANE_IDX_W + 1);
-  typedef logic [LANE_IDX_W+1:0] pos_t;  // fill plus a lane count
+  typedef logic [LANE_W-1:0] lane_t;
+  typedef logic [LANE_W:0] fill_t;  // 0 to SEGS
+  localparam int unsigned FILLS = 2 ** (LANE_W + 1);
+  typedef logic [LANE_W+1:0] pos_t;  // fill plus a lane count
   typedef logic [SLOT_IDX_W-1:0] slot_t;
   typedef ptr_t [SEGS:0] ptr_set_t;  // a base pointer plus 0 to SEGS
   typedef logic [SEGS:0] flag_set_t;
@@ -48,8 +48,7 @@ module cal_punt_place
   typedef struct packed {
     logic member;  // in a frame (slot 0 counts only while a frame is open)
     logic [SLOTS-1:0] slot;  // one-hot
-    lane_t rank;  // among the slot's segments of the beat
-    lane_t dest;  // lane of a new frame's segment, packed from its start lane
+    lane_t pos;  // among the members of the beat
     logic last;  // end segment
   } lane_dec_t;
 
@@ -59,18 +58,18 @@ module cal_punt_place
     logic            error;   // error on the end segment
     logic            cut;     // a start came before the end
     fill_t           ahead;   // rows kept by the earlier new frames of the beat
-    fill_t           fill;    // next lane after its segments
-    logic [SEGS-1:0] lanes;   // packed lanes of its segments
+    fill_t           fill;    // its segments in the beat
+    lane_t           first;   // position of its start segment
+    logic [SEGS-1:0] lanes;   // positions of its segments
   } slot_dec_t;
 
   typedef struct packed {
     pos_t             count;
-    lane_t            tail;       // lane of its last segment
-    logic [FILLS-1:0] fallback;   // keep the input lanes in a new row, by frame_fill
     logic [FILLS-1:0] needs_row;  // a new row is opened, by frame_fill
   } carry_dec_t;
 
   typedef struct packed {
+    lane_t            members;     // members of the beat, modulo SEGS
     fill_t            kept;        // rows kept by all new frames of the beat
     logic [SLOTS-1:0] last;        // last new frame, one-hot, none when no start
     logic             clean;       // a new frame ends without error
@@ -95,13 +94,14 @@ module cal_punt_place
   beat_dec_t beat_q;
   cal_seg_t [SEGS-1:0] seg_q;
   cal_cause_e [SEGS-1:0] cause_q;
-  lane_t [SLOTS-1:0] start_lane;
   logic [SLOTS-1:0] keeps;
 
   // FRAME STATE
+  lane_t beat_rot;  // lane of the first member of the next beat
   ptr_t frame_first;  // first row of the open frame
   ptr_t frame_row;  // row the open frame is filling
-  fill_t frame_fill;  // next lane of that row, SEGS when full
+  fill_t frame_fill;  // segments in that row, SEGS when full
+  lane_t frame_rot;  // lane of the first segment of each of its rows
   logic [SEGS-1:0] frame_lanes;  // lanes of that row so far
   logic frame_start;  // that row begins with a start segment
   logic frame_open;
@@ -122,7 +122,6 @@ module cal_punt_place
 
   // PLACEMENT
   logic carry_live;
-  logic carry_fallback;
   logic carry_needs_row;
   logic carry_new_row;
   logic carry_overflow;
@@ -133,6 +132,8 @@ module cal_punt_place
   logic [SLOTS-1:0] slot_room;
   ptr_t [SLOTS-1:0] slot_row;
   ptr_t [SLOTS-1:0] slot_first;  // slot_row, or the limit when the slot found no room
+  lane_t [SLOTS-1:0] slot_rot;
+  logic [SLOTS-1:0][SEGS-1:0] slot_lanes;
   ptr_t kept_ptr;
   ptr_t clean_ptr;
   logic [SEGS-1:0] lane_placed;  // a segment the beat places, room or not
@@ -142,6 +143,7 @@ module cal_punt_place
   logic [RUNS-1:0] run_valid_next;
   row_t [RUNS-1:0] run_row_next;
   logic [RUNS-1:0][SEGS-1:0] run_lanes_next;
+  lane_t [RUNS-1:0] run_rot_next;
   logic [RUNS-1:0] run_start_next;
   logic [SEGS-1:0] mem_we_next;
   row_t [SEGS-1:0] mem_waddr_next;
@@ -152,6 +154,8 @@ module cal_punt_place
   ptr_t frame_first_next;
   ptr_t frame_row_next;
   fill_t frame_fill_next;
+  lane_t frame_rot_next;
+  lane_t beat_rot_next;
   logic [SEGS-1:0] frame_lanes_next;
   logic frame_start_next;
   logic frame_open_next;
@@ -181,43 +185,46 @@ module cal_punt_place
     return value;
   endfunction
 
+  function automatic logic [SEGS-1:0] rotate(logic [SEGS-1:0] lanes, lane_t by);
+    logic [SEGS-1:0] value;
+    for (int i = 0; i < SEGS; i++) begin
+      value[lane_t'(i)+by] = lanes[i];
+    end
+    return value;
+  endfunction
+
   // INPUT DECODE
   // Everything that depends on the beat alone is worked out before the input register. A segment
   // belongs to the frame of the last start before it (slot 0 when none), and segments after that
-  // frame's end are outside a frame and ignored.
+  // frame's end are outside a frame and ignored. The members of a beat take consecutive lanes from
+  // the beat's rotation, so the frames of one beat never share a lane memory, and a frame runs on
+  // from lane to lane and wraps to lane 0 within its row, four segments to a row.
   always_comb begin
     logic  [SEGS-1:0] lane_start;
     logic  [SEGS-1:0] lane_eop;
     slot_t            starts;
     fill_t            kept;
-    pos_t             lane;
+    pos_t             members;
 
-    slot_dec   = '0;
-    start_lane = '0;
-    carry_dec  = '0;
+    slot_dec  = '0;
+    carry_dec = '0;
 
     for (int s = 0; s < SEGS; s++) begin
       lane_start[s] = in_seg[s].valid && in_seg[s].start;
       lane_eop[s]   = in_seg[s].valid && in_seg[s].eop;
     end
 
-    // Per lane: slot, membership, rank among the slot's segments and packed lane
+    // Per lane: slot, membership and position among the members of the beat
+    members = '0;
     for (int s = 0; s < SEGS; s++) begin
-      logic  closed;
-      lane_t from;
-      lane_t rank;
+      logic closed;
 
       starts = '0;
-      from   = '0;
       for (int t = 0; t <= s; t++) begin
         starts = starts + slot_t'(lane_start[t]);
-        if (lane_start[t]) begin
-          from = lane_t'(t);
-        end
       end
 
       closed = 1'b0;
-      rank   = '0;
       for (int t = 0; t < s; t++) begin
         logic restarted;
         restarted = 1'b0;
@@ -225,14 +232,13 @@ module cal_punt_place
           restarted = restarted || lane_start[u];
         end
         closed = closed || (lane_eop[t] && !restarted);
-        rank   = rank + lane_t'(in_seg[t].valid && !restarted);
       end
 
       lane_dec[s].member = in_seg[s].valid && !closed;
       lane_dec[s].slot   = SLOTS'(1) << starts;
-      lane_dec[s].rank   = rank;
-      lane_dec[s].dest   = (starts == '0) ? lane_t'(s) : from + rank;
+      lane_dec[s].pos    = lane_t'(members);
       lane_dec[s].last   = lane_eop[s] && !closed;
+      members            = members + pos_t'(lane_dec[s].member);
     end
 
     // Per slot
@@ -243,21 +249,18 @@ module cal_punt_place
       for (int s = 0; s < SEGS; s++) begin
         if (lane_start[s] && lane_dec[s].slot[j]) begin
           slot_dec[j].exists = 1'b1;
-          start_lane[j]      = lane_t'(s);
+          slot_dec[j].first  = lane_dec[s].pos;
         end
         if (lane_dec[s].member && lane_dec[s].slot[j]) begin
-          count                               = count + 1'b1;
-          slot_dec[j].lanes[lane_dec[s].dest] = 1'b1;
+          count                              = count + 1'b1;
+          slot_dec[j].lanes[lane_dec[s].pos] = 1'b1;
           if (lane_dec[s].last) begin
             slot_dec[j].ends  = 1'b1;
             slot_dec[j].error = in_seg[s].error;
           end
-          if (j == 0) begin
-            carry_dec.tail = lane_t'(s);
-          end
         end
       end
-      slot_dec[j].fill = fill_t'(start_lane[j]) + fill_t'(count);
+      slot_dec[j].fill = fill_t'(count);
       if (j == 0) begin
         carry_dec.count = count;
       end
@@ -283,17 +286,13 @@ module cal_punt_place
         beat_dec.clean_next = kept;
       end
     end
-    beat_dec.kept = kept;
+    beat_dec.kept    = kept;
+    beat_dec.members = lane_t'(members);
 
-    // The open frame packs its segments after the last one it wrote. When that would reach a lane
-    // at or above the first start of the beat, its segments keep their own lanes in a new row
-    // instead, so no lane memory is written twice in a cycle.
+    // The open frame fills its row, then opens the next
     for (int f = 0; f < FILLS; f++) begin
-      lane = (f >= SEGS) ? '0 : pos_t'(f);
-      carry_dec.fallback[f] = (carry_dec.count != '0) && slot_dec[1].exists &&
-          ((lane + carry_dec.count) > pos_t'(start_lane[1]));
       carry_dec.needs_row[f] = (carry_dec.count != '0) &&
-          (carry_dec.fallback[f] || ((pos_t'(f) + carry_dec.count) > pos_t'(SEGS)));
+          ((pos_t'(f) + carry_dec.count) > pos_t'(SEGS));
     end
   end
 
@@ -338,7 +337,6 @@ module cal_punt_place
 
   // CONTINUING FRAME
   assign carry_live = frame_open && !frame_drop && (carry_q.count != '0);
-  assign carry_fallback = carry_live && carry_q.fallback[frame_fill];
   assign carry_needs_row = carry_live && carry_q.needs_row[frame_fill];
   assign carry_new_row = carry_needs_row && room_write[0];
   assign carry_overflow = frame_drop || (carry_needs_row && !room_write[0]);
@@ -349,9 +347,7 @@ module cal_punt_place
   always_comb begin
     pos_t last;
     last = pos_t'(frame_fill) + carry_q.count - 1'b1;
-    if (carry_fallback) begin
-      carry_fill = fill_t'(carry_q.tail) + 1'b1;
-    end else if (last >= pos_t'(SEGS)) begin
+    if (last >= pos_t'(SEGS)) begin
       carry_fill = fill_t'(last - pos_t'(SEGS)) + 1'b1;
     end else begin
       carry_fill = fill_t'(last) + 1'b1;
@@ -376,6 +372,8 @@ module cal_punt_place
     slot_room  = '0;
     slot_row   = '0;
     slot_first = '0;
+    slot_rot   = '0;
+    slot_lanes = '0;
     for (int j = 1; j < SLOTS; j++) begin
       case (view)
         VIEW_FIRST: begin
@@ -394,7 +392,9 @@ module cal_punt_place
           slot_first[j] = pick_ptr(capped_write, slot_q[j].ahead);
         end
       endcase
-      slot_room[j] = slot_room[j] && slot_q[j].exists;
+      slot_room[j]  = slot_room[j] && slot_q[j].exists;
+      slot_rot[j]   = beat_rot + slot_q[j].first;
+      slot_lanes[j] = rotate(slot_q[j].lanes, beat_rot);
     end
 
     case (view)
@@ -417,19 +417,23 @@ module cal_punt_place
   always_comb begin
     run_valid_next               = '0;
     run_lanes_next               = '0;
+    run_rot_next                 = '0;
     run_start_next               = '0;
     run_row_next                 = '0;
     run_row_next[RUN_CARRY]      = row_t'(frame_row);
     run_lanes_next[RUN_CARRY]    = frame_lanes;
+    run_rot_next[RUN_CARRY]      = frame_rot;
     run_start_next[RUN_CARRY]    = frame_start;
     run_row_next[RUN_CARRY_NEXT] = row_t'(wr_ptr);
+    run_rot_next[RUN_CARRY_NEXT] = frame_rot;
     end_valid_next               = '0;
     end_overflow_next            = '0;
 
     for (int j = 1; j < SLOTS; j++) begin
       run_valid_next[RUN_CARRY_NEXT+j] = slot_room[j];
       run_row_next[RUN_CARRY_NEXT+j]   = row_t'(slot_row[j]);
-      run_lanes_next[RUN_CARRY_NEXT+j] = slot_q[j].lanes;
+      run_lanes_next[RUN_CARRY_NEXT+j] = slot_lanes[j];
+      run_rot_next[RUN_CARRY_NEXT+j]   = slot_rot[j];
       run_start_next[RUN_CARRY_NEXT+j] = 1'b1;
     end
 
@@ -437,10 +441,10 @@ module cal_punt_place
       pos_t position;
       logic lane_room;
 
-      position       = pos_t'(frame_fill) + pos_t'(lane_q[s].rank);
+      position       = pos_t'(frame_fill) + pos_t'(lane_q[s].pos);
       lane_placed[s] = lane_q[s].member && (!lane_q[s].slot[0] || carry_live);
       lane_we[s]     = 1'b0;
-      lane_dest[s]   = lane_q[s].dest;
+      lane_dest[s]   = beat_rot + lane_q[s].pos;
       lane_row[s]    = '0;
       lane_room      = 1'b0;
       for (int j = 1; j < SLOTS; j++) begin
@@ -455,17 +459,15 @@ module cal_punt_place
         end_overflow_next[s] = lane_q[s].last && frame_open && carry_overflow;
         if (!carry_live) begin
           lane_we[s] = 1'b0;
-        end else if (!carry_fallback && position < pos_t'(SEGS)) begin
-          lane_we[s]                                   = 1'b1;
-          lane_dest[s]                                 = lane_t'(position);
-          lane_row[s]                                  = row_t'(frame_row);
-          run_valid_next[RUN_CARRY]                    = 1'b1;
-          run_lanes_next[RUN_CARRY][lane_t'(position)] = 1'b1;
+        end else if (position < pos_t'(SEGS)) begin
+          lane_we[s]                              = 1'b1;
+          lane_row[s]                             = row_t'(frame_row);
+          run_valid_next[RUN_CARRY]               = 1'b1;
+          run_lanes_next[RUN_CARRY][lane_dest[s]] = 1'b1;
         end else begin
-          lane_we[s] = carry_new_row;
-          lane_dest[s] = carry_fallback ? lane_t'(s) : lane_t'(position - pos_t'(SEGS));
-          lane_row[s] = row_t'(wr_ptr);
-          run_valid_next[RUN_CARRY_NEXT] = carry_new_row;
+          lane_we[s]                                   = carry_new_row;
+          lane_row[s]                                  = row_t'(wr_ptr);
+          run_valid_next[RUN_CARRY_NEXT]               = carry_new_row;
           run_lanes_next[RUN_CARRY_NEXT][lane_dest[s]] = 1'b1;
         end
       end else if (lane_q[s].member) begin
@@ -480,11 +482,13 @@ module cal_punt_place
   // The write pointer stops at the limit when a frame of the beat found no room. The row, fill and
   // lanes of a frame that found no room are never used, so they load without waiting for the flags.
   always_comb begin
+    beat_rot_next    = beat_rot + beat_q.members;
     wr_ptr_next      = kept_ptr;
     rel_ptr_next     = rel_ptr;
     frame_first_next = frame_first;
     frame_row_next   = frame_row;
     frame_fill_next  = frame_fill;
+    frame_rot_next   = frame_rot;
     frame_lanes_next = frame_lanes;
     frame_start_next = frame_start;
     frame_open_next  = 1'b0;
@@ -503,7 +507,8 @@ module cal_punt_place
         frame_first_next = slot_first[j];
         frame_row_next   = slot_row[j];
         frame_fill_next  = slot_q[j].fill;
-        frame_lanes_next = slot_q[j].lanes;
+        frame_rot_next   = slot_rot[j];
+        frame_lanes_next = slot_lanes[j];
         frame_start_next = 1'b1;
       end
     end
@@ -525,11 +530,13 @@ module cal_punt_place
 
   always_ff @(posedge clk) begin
     if (rst) begin
+      beat_rot     <= '0;
       wr_ptr       <= '0;
       rel_ptr      <= '0;
       frame_first  <= '0;
       frame_row    <= '0;
       frame_fill   <= '0;
+      frame_rot    <= '0;
       frame_lanes  <= '0;
       frame_start  <= 1'b0;
       frame_open   <= 1'b0;
@@ -538,11 +545,13 @@ module cal_punt_place
       end_overflow <= '0;
       run_valid    <= '0;
     end else begin
+      beat_rot     <= beat_rot_next;
       wr_ptr       <= wr_ptr_next;
       rel_ptr      <= rel_ptr_next;
       frame_first  <= frame_first_next;
       frame_row    <= frame_row_next;
       frame_fill   <= frame_fill_next;
+      frame_rot    <= frame_rot_next;
       frame_lanes  <= frame_lanes_next;
       frame_start  <= frame_start_next;
       frame_open   <= frame_open_next;
@@ -556,6 +565,7 @@ module cal_punt_place
   always_ff @(posedge clk) begin
     run_row   <= run_row_next;
     run_lanes <= run_lanes_next;
+    run_rot   <= run_rot_next;
     run_start <= run_start_next;
   end
 

@@ -16,6 +16,7 @@ module cal_punt_queue
   localparam int unsigned MAX_STARTS = 2;
   localparam int unsigned STARTS_W = $clog2(SEGS + 1);
   localparam int unsigned RUNS = SEGS + 2;
+  localparam int unsigned LANE_IDX_W = $clog2(SEGS);
 
   // Row descriptors are banked by row, so the rows read ahead fall in distinct banks
   localparam int unsigned PREFETCH = 2 * SEGS;
@@ -33,9 +34,12 @@ module cal_punt_queue
     cal_seg_t   seg;
   } lane_word_t;
 
+  // A row's segments run from its first lane upwards and wrap to lane 0. The lanes below the first
+  // leave in a later beat than the rest.
   typedef struct packed {
     logic            start;  // the row begins with a start segment
-    logic [SEGS-1:0] lanes;
+    logic [SEGS-1:0] head;   // lanes from the first segment up
+    logic [SEGS-1:0] wrap;   // lanes below the first segment
   } row_desc_t;
 
   // Output fields that must be known whenever the port shows no beat
@@ -69,6 +73,7 @@ module cal_punt_queue
   logic [RUNS-1:0] run_valid;
   logic [RUNS-1:0][ROW_W-1:0] run_row;
   logic [RUNS-1:0][SEGS-1:0] run_lanes;
+  logic [RUNS-1:0][LANE_IDX_W-1:0] run_rot;
   logic [RUNS-1:0] run_start;
   logic [BANKS-1:0] bank_we;
   entry_t [BANKS-1:0] bank_waddr;
@@ -88,11 +93,15 @@ module cal_punt_queue
   logic [SEGS-1:0] row_ready;  // window row j is released
   logic [SEGS-1:0] row_ready_next;
   logic [PREFETCH-1:0] prefetch_released;
-  logic [SEGS-1:0] window_mask[SEGS];
+  logic [SEGS-1:0] window_head[SEGS];
+  logic [SEGS-1:0] window_wrap[SEGS];
   logic window_start[SEGS];
-  logic [SEGS-1:0] window_mask_next[SEGS];
+  logic [SEGS-1:0] window_head_next[SEGS];
+  logic [SEGS-1:0] window_wrap_next[SEGS];
   logic window_start_next[SEGS];
-  logic [SEGS-1:0] take;
+  logic row_split;  // the head of window row 0 has left, its wrap lanes have not
+  logic split_next;
+  logic take;  // a run is taken
   logic [SEGS-1:0] taken_lanes;
   logic [STARTS_W-1:0] take_count;
   logic [SEGS-1:0] lane_re;
@@ -144,6 +153,7 @@ module cal_punt_queue
       .run_valid   (run_valid),
       .run_row     (run_row),
       .run_lanes   (run_lanes),
+      .run_rot     (run_rot),
       .run_start   (run_start)
   );
 
@@ -158,6 +168,14 @@ module cal_punt_queue
   end
 
   // ROW DESCRIPTORS
+  function automatic logic [SEGS-1:0] from_lane(logic [LANE_IDX_W-1:0] first);
+    logic [SEGS-1:0] lanes;
+    for (int s = 0; s < SEGS; s++) begin
+      lanes[s] = LANE_IDX_W'(s) >= first;
+    end
+    return lanes;
+  endfunction
+
   // Runs are applied a cycle after placement, in beat order. The rows kept in one beat are at most
   // SEGS consecutive rows and fall in distinct banks. A bank can also see a run of a frame rolled
   // back in the same beat, whose row is free, so the later run wins.
@@ -170,7 +188,11 @@ module cal_punt_queue
         if (run_valid[r] && run_row[r][BANK_W-1:0] == BANK_W'(b)) begin
           bank_we[b]    = 1'b1;
           bank_waddr[b] = run_row[r][ROW_W-1:BANK_W];
-          bank_wdata[b] = '{start: run_start[r], lanes: run_lanes[r]};
+          bank_wdata[b] = '{
+              start: run_start[r],
+              head: run_lanes[r] & from_lane(run_rot[r]),
+              wrap: run_lanes[r] & ~from_lane(run_rot[r])
+          };
         end
       end
     end
@@ -236,12 +258,14 @@ module cal_punt_queue
       prefetch_released[k] = (rel_seen - rd_ptr) > ptr_t'(k);
     end
     for (int j = 0; j < SEGS; j++) begin
-      window_mask_next[j]  = prefetch[j].lanes;
+      window_head_next[j]  = prefetch[j].head;
+      window_wrap_next[j]  = prefetch[j].wrap;
       window_start_next[j] = prefetch[j].start;
       row_ready_next[j]    = prefetch_released[j];
       for (int m = 1; m <= SEGS; m++) begin
         if (issue && take_count == STARTS_W'(m)) begin
-          window_mask_next[j]  = prefetch[j+m].lanes;
+          window_head_next[j]  = prefetch[j+m].head;
+          window_wrap_next[j]  = prefetch[j+m].wrap;
           window_start_next[j] = prefetch[j+m].start;
           row_ready_next[j]    = prefetch_released[j+m];
         end
@@ -253,46 +277,64 @@ module cal_punt_queue
     if (rst) begin
       row_ready <= '0;
       for (int j = 0; j < SEGS; j++) begin
-        window_mask[j]  <= '0;
+        window_head[j]  <= '0;
+        window_wrap[j]  <= '0;
         window_start[j] <= 1'b0;
       end
     end else begin
       row_ready <= row_ready_next;
       for (int j = 0; j < SEGS; j++) begin
-        window_mask[j]  <= window_mask_next[j];
+        window_head[j]  <= window_head_next[j];
+        window_wrap[j]  <= window_wrap_next[j];
         window_start[j] <= window_start_next[j];
       end
     end
   end
 
   // MERGE RELEASED ROWS
-  // Rows join the beat while their lanes lie above every lane taken so far.
+  // Runs of lanes join the beat while they lie above every lane taken so far. A row whose segments
+  // wrap ends the beat after its head and leaves its wrap lanes for the next one, because those lie
+  // below its head.
   always_comb begin
     logic [    SEGS-1:0] below;
     logic [STARTS_W-1:0] starts;
+    logic                open;
 
-    take        = '0;
+    take        = 1'b0;
     taken_lanes = '0;
     below       = '0;
     starts      = '0;
+    open        = 1'b1;
     take_count  = '0;
+    split_next  = row_split;
     lane_re     = '0;
     lane_raddr  = '0;
 
     for (int j = 0; j < SEGS; j++) begin
-      row_t row;
-      row = row_t'(rd_ptr + ptr_t'(j));
+      row_t            row;
+      logic [SEGS-1:0] lanes;
+      logic [SEGS-1:0] rest;
+      logic            start;
 
-      if ((j == 0 || take[j-1])
+      row   = row_t'(rd_ptr + ptr_t'(j));
+      lanes = window_head[j];
+      rest  = window_wrap[j];
+      start = window_start[j];
+      if (j == 0 && row_split) begin
+        lanes = window_wrap[0];
+        rest  = '0;
+        start = 1'b0;
+      end
+
+      if (open
           && row_ready[j]
-          && (window_mask[j] & below) == '0
-          && (starts + STARTS_W'(window_start[j])) <= STARTS_W'(MAX_STARTS)) begin
-        take[j]     = 1'b1;
-        take_count  = take_count + 1'b1;
-        taken_lanes = taken_lanes | window_mask[j];
-        starts      = starts + STARTS_W'(window_start[j]);
+          && (lanes & below) == '0
+          && (starts + STARTS_W'(start)) <= STARTS_W'(MAX_STARTS)) begin
+        take        = 1'b1;
+        taken_lanes = taken_lanes | lanes;
+        starts      = starts + STARTS_W'(start);
         for (int s = 0; s < SEGS; s++) begin
-          if (window_mask[j][s]) begin
+          if (lanes[s]) begin
             lane_re[s]    = 1'b1;
             lane_raddr[s] = row;
           end
@@ -303,6 +345,15 @@ module cal_punt_queue
             below[s] = below[s] | taken_lanes[t];
           end
         end
+        if (rest != '0) begin
+          split_next = 1'b1;
+          open       = 1'b0;
+        end else begin
+          split_next = 1'b0;
+          take_count = take_count + 1'b1;
+        end
+      end else begin
+        open = 1'b0;
       end
     end
   end
@@ -322,11 +373,12 @@ module cal_punt_queue
   assign pop = punt_bus.ready && (buf_count != '0);
   assign buf_room = (buf_count + BUF_CNT_W'(read_address) + BUF_CNT_W'(read_data)) <
       BUF_CNT_W'(BUF_DEPTH);
-  assign issue = take[0] && (buf_room || pop);
+  assign issue = take && (buf_room || pop);
 
   always_ff @(posedge clk) begin
     if (rst) begin
       rd_ptr        <= '0;
+      row_split     <= 1'b0;
       read_address  <= 1'b0;
       read_data     <= 1'b0;
       lane_re_q     <= '0;
@@ -341,7 +393,8 @@ module cal_punt_queue
       taken_address <= taken_lanes;
       taken_data    <= taken_address;
       if (issue) begin
-        rd_ptr <= rd_ptr_next;
+        rd_ptr    <= rd_ptr_next;
+        row_split <= split_next;
       end
     end
   end
