@@ -603,6 +603,8 @@ function automatic cal_tb_test cal_tb_create_test(string name, cal_tb_env env);
     "exc_mac_error": return cal_tb_create_exc_test(name, env);
     "exc_punt_overflow": return cal_tb_create_exc_test(name, env);
     "exc_punt_stall": return cal_tb_create_exc_test(name, env);
+    "exc_punt_fill": return cal_tb_create_exc_test(name, env);
+    "exc_punt_sizes": return cal_tb_create_exc_test(name, env);
     "exc_registers": return cal_tb_create_exc_test(name, env);
     "exc_parse_config": return cal_tb_create_exc_test(name, env);
     "exc_push_full": return cal_tb_create_exc_test(name, env);

@@ -996,6 +996,260 @@ class cal_tb_exc_punt_stall_test extends cal_tb_exc_test;
   endtask
 endclass
 
+// PUNT QUEUE CAPACITY
+// The punt port is stalled before the first frame, and punted frames of several beats arrive back to
+// back. A frame of n segments takes ceil(n/4) of the queue's 128 beats, so every frame of the longest
+// run from the first whose beats add up to 128 or fewer must leave once the port is released, and a
+// later frame may be lost only when the frames kept before it leave it no room. Lost frames are moved
+// to PUNT_OVERFLOW in the model, and then every counter and STICKY must agree exactly. The fill test
+// sends 27 frames of 256 bytes and one of 9,216 bytes, 126 beats in all. The sizes test sends more
+// frames than the queue holds: one size starting in segment 0, in another segment, or right behind
+// the previous frame, two sizes in turn, and pairs of frames starting in one beat.
+class cal_tb_exc_punt_capacity_test extends cal_tb_exc_test;
+  localparam int PUNT_QUEUE_BEATS = 128;
+  localparam int PUNT_QUEUE_LOG2 = 7;
+  localparam int STALL_TAIL = 200;      // idle cycles before the port is released
+  localparam int EXCESS_BEATS = 40;     // beats sent past the queue in the sizes test
+  localparam int FILL_LABEL = 5;
+
+  bit sweep;
+
+  function new(cal_tb_env env, bit sweep);
+    super.new(env);
+    this.sweep = sweep;
+  endfunction
+
+  virtual function void configure();
+    quiet_bus();
+    env.main_ready.ready_percent = 100;
+  endfunction
+
+  // FRAMES
+
+  // RESERVED_LABEL, the top label with S set; a start segment of -1 follows the previous frame
+  function cal_tb_frame punted(int len, int segment, int label = -1);
+    cal_tb_frame frame;
+    if (label < 0) label = $urandom_range(15);
+    frame = mpls(len, label, $urandom_range(255, 2), $urandom_range(2), 1, 'h45, KIND_RESERVED);
+    frame.start_segment = segment;
+    return frame;
+  endfunction
+
+  function int beats_of(cal_tb_frame frame);
+    return (segments_of(frame) + SEGMENTS - 1) / SEGMENTS;
+  endfunction
+
+  // Frames of one size until the queue is exceeded by the excess
+  function void add_size(ref cal_tb_frame frames[$], input int len, int segment);
+    int beats = 0;
+    while (beats < PUNT_QUEUE_BEATS + EXCESS_BEATS) begin
+      frames.push_back(punted(len, segment));
+      beats += beats_of(frames[$]);
+    end
+  endfunction
+
+  // Two sizes in turn
+  function void add_mix(ref cal_tb_frame frames[$], input int first_len, int second_len, int segment);
+    int beats = 0;
+    while (beats < PUNT_QUEUE_BEATS + EXCESS_BEATS) begin
+      frames.push_back(punted(frames.size() % 2 == 0 ? first_len : second_len, segment));
+      beats += beats_of(frames[$]);
+    end
+  endfunction
+
+  // A frame of two segments and a longer one starting after it in the same beat
+  function void add_pairs(ref cal_tb_frame frames[$], input int first_segment, int second_segment,
+                          int second_len);
+    int beats = 0;
+    while (beats < PUNT_QUEUE_BEATS + EXCESS_BEATS) begin
+      frames.push_back(punted($urandom_range(64, 33), first_segment));
+      frames.push_back(punted(second_len, second_segment));
+      beats += beats_of(frames[$ - 1]) + beats_of(frames[$]);
+    end
+  endfunction
+
+  // CHECKS
+
+  task check_queue_size();
+    bit [31:0] value;
+    env.axi.read_ok(REG_CONFIG, value);
+    if (value[23:16] != PUNT_QUEUE_LOG2)
+      env.scoreboard.fail($sformatf("CONFIG gives 2**%0d punt queue beats, the specification %0d",
+                                    value[23:16], PUNT_QUEUE_BEATS));
+  endtask
+
+  // The input carried the frames without an idle beat between them, and pairs in one beat
+  function void check_placement(cal_tb_frame frames[$], bit paired);
+    longint end_cycle;
+    foreach (frames[i]) begin
+      if (!frames[i].started) continue;
+      if (frames[i].start_segment >= 0 && frames[i].sent_segment != frames[i].start_segment)
+        env.scoreboard.fail($sformatf("%s: %s started in segment %0d, not %0d", case_name,
+                                      frames[i].describe(), frames[i].sent_segment, frames[i].start_segment));
+      if (i == 0) continue;
+      end_cycle = frames[i - 1].start_cycle
+          + (frames[i - 1].sent_segment + segments_of(frames[i - 1]) - 1) / SEGMENTS;
+      if (frames[i].start_cycle > end_cycle + 1)
+        env.scoreboard.fail($sformatf("%s: idle beat before %s", case_name, frames[i].describe()));
+      if (paired && i % 2 == 1 && frames[i].start_cycle != frames[i - 1].start_cycle)
+        env.scoreboard.fail($sformatf("%s: %s did not start in the beat of the frame before it", case_name,
+                                      frames[i].describe()));
+    end
+  endfunction
+
+  // CASE
+
+  // Send with the punt port stalled, release it, and hold what left against the queue's beats
+  task stalled_case(string name, cal_tb_frame frames[$], bit paired = 0);
+    longint punt_beats;
+    int bound = 0;
+    int bound_beats = 0;
+    int sent_beats = 0;
+    int kept = 0;
+    int kept_beats = 0;
+    int lost = 0;
+    int lost_with_room = 0;
+    string first_with_room;
+    longint last_out = -1;
+
+    begin_case(name);
+    env.scoreboard.lossy = 1;
+    env.punt_ready.ready_percent = 0;
+    wait_cycles(4);
+    punt_beats = env.punt_monitor.beats;
+    foreach (frames[i]) env.driver.pending.push_back(frames[i]);
+    env.wait_sent();
+    wait_cycles(STALL_TAIL);
+    if (env.punt_monitor.beats != punt_beats)
+      env.scoreboard.fail($sformatf("%s: the punt port took %0d beats while stalled", name,
+                                    env.punt_monitor.beats - punt_beats));
+    env.punt_ready.ready_percent = 100;
+    settle();
+    env.scoreboard.step(env.cycle);
+    env.scoreboard.drain_end();
+    check_placement(frames, paired);
+
+    // Longest run from the first frame that fits the queue's beats
+    foreach (frames[i]) begin
+      sent_beats += beats_of(frames[i]);
+      if (bound == i && bound_beats + beats_of(frames[i]) <= PUNT_QUEUE_BEATS) begin
+        bound++;
+        bound_beats += beats_of(frames[i]);
+      end
+    end
+
+    // Frames out in order, two of them may start in one beat, and a frame lost only where the frames
+    // kept before it leave no room
+    foreach (frames[i]) begin
+      if (!frames[i].admitted) begin
+        env.scoreboard.fail($sformatf("%s: %s was refused at the input", name, frames[i].describe()));
+        continue;
+      end
+      if (env.scoreboard.matched.exists(frames[i].id)) begin
+        if (frames[i].out_cycle < last_out)
+          env.scoreboard.fail($sformatf("%s: %s left the punt port out of order", name, frames[i].describe()));
+        last_out = frames[i].out_cycle;
+        kept++;
+        kept_beats += beats_of(frames[i]);
+        continue;
+      end
+      lost++;
+      env.frame_moved(frames[i], CAUSE_PUNT_OVERFLOW);
+      if (kept_beats + beats_of(frames[i]) <= PUNT_QUEUE_BEATS) begin
+        if (lost_with_room == 0)
+          first_with_room = $sformatf("frame %0d of %0d bytes, %0d beats, with %0d beats kept before it", i,
+                                      frames[i].data.size(), beats_of(frames[i]), kept_beats);
+        lost_with_room++;
+      end
+    end
+
+    $display("%s: case %s: %0d frames sent (%0d queue beats), %0d out (%0d beats), %0d expected at least (%0d beats), %0d lost as PUNT_OVERFLOW",
+             env.test_name, name, frames.size(), sent_beats, kept, kept_beats, bound, bound_beats, lost);
+    if (kept < bound)
+      env.scoreboard.fail($sformatf("%s: %0d frames left the punt port, %0d expected at least in %0d of %0d queue beats",
+                                    name, kept, bound, bound_beats, PUNT_QUEUE_BEATS));
+    if (lost_with_room > 0)
+      env.scoreboard.fail($sformatf("%s: frames lost with room in the queue: %0d, the first %s", name,
+                                    lost_with_room, first_with_room));
+    if (sent_beats >= PUNT_QUEUE_BEATS + EXCESS_BEATS && lost == 0)
+      env.scoreboard.fail($sformatf("%s: %0d queue beats sent and the punt queue never overflowed", name,
+                                    sent_beats));
+    intend(CAUSE_RESERVED_LABEL, kept);
+    intend(CAUSE_PUNT_OVERFLOW, lost);
+    check_counters(name, 1);
+    check_sticky(name);
+
+    // Every lost frame is now in the model, so the end of the test compares exactly
+    env.scoreboard.lossy = 0;
+  endtask
+
+  // TESTS
+
+  task fill();
+    cal_tb_frame frames[$];
+    for (int i = 0; i < 27; i++) frames.push_back(punted(256, 0, FILL_LABEL));
+    frames.push_back(punted(MAX_FRAME, 0, FILL_LABEL));
+    stalled_case("27 x 256 bytes and 9,216 bytes", frames);
+  endtask
+
+  task sizes();
+    int from_zero[$] = '{160, 192, 224, 256, 384, 512, 640, 1024, 4096, 9216};
+    int lengths[$] = '{256, 256, 256, 224, 384, 512, 640, 1024};
+    int segments[$] = '{1, 2, 3, 1, 2, 3, 3, 1};
+    int behind[$] = '{192, 224, 288, 416, 1000};
+    cal_tb_frame frames[$];
+
+    foreach (from_zero[i]) begin
+      frames.delete();
+      add_size(frames, from_zero[i], 0);
+      stalled_case($sformatf("%0d bytes from segment 0", from_zero[i]), frames);
+    end
+    foreach (lengths[i]) begin
+      frames.delete();
+      add_size(frames, lengths[i], segments[i]);
+      stalled_case($sformatf("%0d bytes from segment %0d", lengths[i], segments[i]), frames);
+    end
+    foreach (behind[i]) begin
+      frames.delete();
+      add_size(frames, behind[i], -1);
+      stalled_case($sformatf("%0d bytes behind each other", behind[i]), frames);
+    end
+
+    frames.delete();
+    add_mix(frames, 256, 640, 0);
+    stalled_case("256 and 640 bytes in turn from segment 0", frames);
+    frames.delete();
+    add_mix(frames, 192, 1024, -1);
+    stalled_case("192 and 1,024 bytes in turn behind each other", frames);
+    frames.delete();
+    add_mix(frames, 4096, 224, -1);
+    stalled_case("4,096 and 224 bytes in turn behind each other", frames);
+
+    frames.delete();
+    add_pairs(frames, 0, 2, 256);
+    stalled_case("pairs from segments 0 and 2, 256 bytes second", frames, 1);
+    frames.delete();
+    add_pairs(frames, 0, 2, 384);
+    stalled_case("pairs from segments 0 and 2, 384 bytes second", frames, 1);
+    frames.delete();
+    add_pairs(frames, 0, 3, 512);
+    stalled_case("pairs from segments 0 and 3, 512 bytes second", frames, 1);
+    frames.delete();
+    add_pairs(frames, 1, 3, 224);
+    stalled_case("pairs from segments 1 and 3, 224 bytes second", frames, 1);
+    frames.delete();
+    add_pairs(frames, 1, 3, 640);
+    stalled_case("pairs from segments 1 and 3, 640 bytes second", frames, 1);
+  endtask
+
+  virtual task body();
+    env.wait_sweep();
+    check_queue_size();
+    if (sweep) sizes();
+    else fill();
+  endtask
+endclass
+
 // REGISTER ACCESS
 // Reset values in the first cycles after reset, read-only and unmapped addresses, byte strobes,
 // write-one-to-clear flags, the CMD3 push, counter halves, STICKY and irq.
@@ -1663,6 +1917,7 @@ function automatic cal_tb_test cal_tb_create_exc_test(string name, cal_tb_env en
   cal_tb_exc_mac_error_test mac_error;
   cal_tb_exc_punt_overflow_test punt_overflow;
   cal_tb_exc_punt_stall_test punt_stall;
+  cal_tb_exc_punt_capacity_test punt_capacity;
   cal_tb_exc_registers_test registers;
   cal_tb_exc_parse_config_test parse_config;
   cal_tb_exc_push_full_test push_full;
@@ -1674,6 +1929,8 @@ function automatic cal_tb_test cal_tb_create_exc_test(string name, cal_tb_env en
     "exc_mac_error": begin mac_error = new(env); return mac_error; end
     "exc_punt_overflow": begin punt_overflow = new(env); return punt_overflow; end
     "exc_punt_stall": begin punt_stall = new(env); return punt_stall; end
+    "exc_punt_fill": begin punt_capacity = new(env, 0); return punt_capacity; end
+    "exc_punt_sizes": begin punt_capacity = new(env, 1); return punt_capacity; end
     "exc_registers": begin registers = new(env); return registers; end
     "exc_parse_config": begin parse_config = new(env); return parse_config; end
     "exc_push_full": begin push_full = new(env); return push_full; end
