@@ -57,7 +57,8 @@ forwarding                ``swap_400g``, ``frame_file_mix``, ``random_ready``, `
                           ``edit_corners``, ``edit_jumbo``, ``edit_seven``, ``edit_stall``
 exceptions and punt       ``punt_causes``, ``ilm_miss``, ``exc_attribution``, ``exc_mac_error``,
                           ``exc_punt_overflow``, ``exc_punt_stall``, ``exc_sticky_order``,
-                          ``exc_punt_load``, ``exc_punt_load_ready``
+                          ``exc_punt_load``, ``exc_punt_load_ready``, ``exc_punt_fill``,
+                          ``exc_punt_sizes``
 input contract            ``contract``, ``exc_contract``, ``seg3_abort``, ``edit_overrate``
 transactions              ``commit_traffic``, ``pause_commit``, ``refused_stage``,
                           ``block_after_stage``, ``sweep_commands``, ``txn_*`` (among them
@@ -67,10 +68,15 @@ random mix                ``mix_random_1`` to ``mix_random_4``, ``mix_random_ful
 registers                 ``exc_registers``, ``exc_parse_config``, ``exc_push_full``
 reset                     ``reset_traffic``, ``exc_reset``, ``txn_first_after_reset``
 full size                 ``sweep_commands_full``, ``commit_traffic_full``,
-                          ``txn_sweep_length_full``, ``edit_mix_full``, ``mix_random_full``
+                          ``txn_sweep_length_full``, ``edit_mix_full``, ``mix_random_full``,
+                          ``exc_punt_fill_full``, ``exc_punt_sizes_full``
 measurements              ``edit_throughput``, ``edit_latency``, ``edit_burst``,
                           ``txn_update_rate_*``, ``txn_commit_latency``
 ========================  ======================================================================
+
+``exc_punt_fill`` and ``exc_punt_sizes`` stall the punt port while punted frames of several beats
+arrive back to back, and every frame must leave that fits in 128 queue beats at ceil(n/4) beats for
+a frame of n segments.
 
 The long measurements run under ``make throughput``, ``make latency``, ``make update-rate`` and
 ``make commit-latency``, outside ``make test``.
