@@ -105,9 +105,13 @@ violation                                              handling
 valid segment without ``start`` outside a frame        discarded with every following segment up to the next
 (with or without ``error``)                            start (hunting), counted as one contract event
 third or later ``start`` in one beat                   that frame is refused whole as CONTRACT and takes no
-                                                       number; its remaining segments are discarded
+                                                       number, and its remaining segments are discarded
+                                                       without a count. A frame open at that start is
+                                                       aborted with cause CONTRACT, as by a start inside a
+                                                       frame
 frame that ends in its start segment                   refused whole as CONTRACT, takes no number
-start segment with nonzero ``empty`` and no ``end``    refused whole as CONTRACT, takes no number
+start segment with nonzero ``empty`` and no ``end``    refused whole as CONTRACT, takes no number, and its
+                                                       remaining segments are discarded without a count
 ``start`` inside a frame                               the open frame is aborted with cause CONTRACT after its
                                                        last segment, and the new frame begins
 nonzero ``empty`` without ``end`` inside a frame       the open frame is aborted with cause CONTRACT before
@@ -115,10 +119,12 @@ nonzero ``empty`` without ``end`` inside a frame       the open frame is aborted
                                                        checker hunts without further counts
 =====================================================  =========================================================
 
-Flags of a segment whose ``valid`` is clear are ignored. After reset the checker hunts, so a frame cut
-by reset is never admitted. An aborted frame that was being forwarded has already left in part and
-ends with ``error`` on its last segment. Segments discarded outside a frame are not frames. Each
-hunting run increments the contract event counter once and names the cause CONTRACT for ``STICKY``.
+A segment with nonzero ``empty`` and no ``end`` among the discarded segments of a refused frame counts
+one contract event, and the checker hunts. Flags of a segment whose ``valid`` is clear are ignored.
+After reset the checker hunts, so a frame cut by reset is never admitted. An aborted frame that was
+being forwarded has already left in part and ends with ``error`` on its last segment. Segments
+discarded outside a frame are not frames. Each hunting run increments the contract event counter once
+and names the cause CONTRACT for ``STICKY``.
 
 Admission and sequence numbers
 ------------------------------
@@ -217,9 +223,12 @@ in the input stream. The cause of a frame, whether admitted, refused or aborted,
 frame's start segment, and a run of discarded segments outside a frame is placed at its first
 segment. Places are ordered by beat and, within a beat, by segment. Of the causes named after the
 clear, ``STICKY`` holds the one with the earliest place, even when a cause with a later place is
-named first. A refusal is named at the input at once, while the cause of an admitted frame is named
-when its end passes the editor. A clear takes effect for causes named after the write, so a clear
-while frames are in flight can be followed by the cause of a frame that started before the write.
+named first. A refusal is named 7 cycles after the edge that takes its start segment, while the cause
+of an admitted frame is named when its end passes the editor. A clear of ``STICKY`` takes effect at
+the second clock edge after the edge that takes the last of the write's address and data, which is
+also the first edge at which the write response can be taken. A cause named at that edge or later is
+kept, so a clear while frames are in flight can be followed by the cause of a frame that started
+before the write.
 A cause named at the input is shown only once every frame placed before it has passed the editor,
 so a valid ``STICKY`` does not change until the next clear. After reset ``STICKY`` is clear.
 
@@ -371,8 +380,11 @@ Clear sweep
 ~~~~~~~~~~~
 
 After reset the block writes every control word of both replicas to zero, one word (eight entries) a
-cycle, ``ILM_ENTRIES``/8 cycles in all. Meanwhile every lookup misses without a RAM read, exactly as
-an empty table does, and commands wait in the FIFO. ``CMD_STATUS.sweep_busy`` is set until it ends.
+cycle. Meanwhile every lookup misses without a RAM read, exactly as an empty table does, and commands
+wait in the FIFO. ``CMD_STATUS.sweep_busy`` is set during the sweep and clears ``ILM_ENTRIES``/8 + 3
+cycles after ``rst`` falls, counting the last edge with ``rst`` high as 0 (at the 515th edge with
+``rst`` low at 4,096 entries, the 8,195th at 65,536). A read whose address is taken at the edge before
+that one, or later, shows it clear.
 
 Registers
 ---------
@@ -381,8 +393,9 @@ The AXI4-Lite slave has 32-bit data and a 4 KB space. Reads and writes of unmapp
 writes to read-only registers, answer SLVERR and change nothing, and such a read returns zero. A write to ``CMD3`` that is
 refused answers SLVERR and leaves ``CMD3`` unchanged. Byte strobes are honoured for read-write
 registers, and an unstrobed byte of a W1C register clears nothing. A flag set in the same cycle as
-its clear stays set. Address bits 1:0 and the protection fields are ignored. One write and one read
-are in progress at a time, and the write address and data may arrive in either order.
+its clear stays set. Bits without a field read zero and ignore writes. Address bits 1:0 and the
+protection fields are ignored. One write and one read are in progress at a time, and the write
+address and data may arrive in either order.
 
 =======  ==================  ======  =========================================================================
 offset   name                access  fields
@@ -394,16 +407,16 @@ offset   name                access  fields
 0x010    ETYPE               RW      [15:0] MPLS EtherType, reset 0x8847
 0x014    TAG_TYPES           RW      [15:0] tag type 0, reset 0x8100; [31:16] tag type 1, reset 0x88A8
 0x018    PIPE_TTL            RW      [7:0] TTL of pushed labels in pipe mode, reset 255
-0x020    CMD0                RW      command bits 31:0
-0x024    CMD1                RW      command bits 63:32
-0x028    CMD2                RW      command bits 95:64
-0x02C    CMD3                RW      command bits 127:96, a write pushes the command
+0x020    CMD0                RW      command bits 31:0, reset 0
+0x024    CMD1                RW      command bits 63:32, reset 0
+0x028    CMD2                RW      command bits 95:64, reset 0
+0x02C    CMD3                RW      command bits 127:96, reset 0, a write pushes the command
 0x030    CMD_STATUS          RO      [4:0] FIFO level; [8] full; [16] sweep busy
 0x034    ERR_FLAGS           W1C     sticky error flags, bit positions below
 0x040    OPEN_ID             RO      identifier of the open transaction
 0x044    OPEN_STATUS         RO      [8:0] entries staged; [16] poisoned; [17] holds a BLOCK
-0x048    LAST_ID             RO      identifier of the last ended transaction
-0x04C    LAST_BOUNDARY       RO      boundary of the last committed transaction
+0x048    LAST_ID             RO      identifier of the last ended transaction, reset 0
+0x04C    LAST_BOUNDARY       RO      boundary of the last committed transaction, reset 0
 0x050    LAST_STATE          RO      [1:0] 0 none, 1 COMMITTED, 2 RETIRED, 3 ABORTED
 0x054    BASE                RO      [19:0] committed block base, reset 0
 0x058    SEQ_NEXT            RO      next sequence number to be bound

@@ -115,7 +115,9 @@ violation                                              handling
 valid segment without ``start`` outside a frame        discarded with every following segment up to the next
                                                        start (hunting), counted as one contract event
 third or later ``start`` in one beat                   that frame is refused whole as CONTRACT and takes no
-                                                       number; its remaining segments are discarded
+                                                       number, and its remaining segments are discarded. A
+                                                       frame open at that start is aborted with cause
+                                                       CONTRACT, as by a start inside a frame
 start segment with nonzero ``empty`` and no ``end``    refused whole as CONTRACT, takes no number, and its
                                                        remaining segments are discarded without a count
 ``start`` inside a frame                               the open frame is aborted with cause CONTRACT after its
@@ -127,9 +129,9 @@ nonzero ``empty`` without ``end`` inside a frame       the open frame is aborted
 
 A segment with nonzero ``empty`` and no ``end`` among the discarded segments of a refused frame counts
 one contract event, and the checker hunts. After reset the checker hunts. An aborted frame whose start
-has left the output ends with ``error`` on its last segment sent. The output holds the last segment of
-an open frame until the frame's next segment or its abort arrives, so the traffic manager never sees a
-frame without an end.
+has left sends every segment it received, the last with ``error``. The output holds the last segment
+of an open frame until the frame's next segment or its abort arrives, so the traffic manager never
+sees a frame without an end.
 
 Frames, numbers and windows
 ---------------------------
@@ -212,8 +214,8 @@ code      cause              condition
 6         PATH_DOWN          primary down and no usable backup
 ========  =================  ===========================================================
 
-A dropped frame is removed from the output segment by segment. If its start has already left (only an
-aborted frame), it ends with ``error`` on the last segment sent.
+A dropped frame is removed from the output segment by segment, unless its start has already left
+(only an aborted frame, see `Input contract checking`_).
 
 The flow hash
 -------------
@@ -389,9 +391,11 @@ Clear sweep
 
 After reset the resolver writes zero to every NH control word of both replicas and of the update
 engine's shadow, to every bucket and to every path. Each table is cleared on its own port, one word a
-cycle, so the sweep takes max(``NH_ENTRIES``/8, ``BUCKETS``, ``PATHS``) cycles. Meanwhile every frame
-is dropped as NH_MISS without a table read and commands wait in the FIFO. ``CMD_STATUS`` bit 16 is set
-until the sweep ends.
+cycle. Meanwhile every frame is dropped as NH_MISS without a table read and commands wait in the FIFO.
+``CMD_STATUS`` bit 16 is set during the sweep and clears max(``NH_ENTRIES``/8, ``BUCKETS``,
+``PATHS``) + 7 cycles after ``rst`` falls, counting the last edge with ``rst`` high as 0 (at the
+16,391st edge with ``rst`` low at the defaults). A read whose address is taken at the edge before that
+one, or later, shows it clear.
 
 Protection
 ----------
@@ -440,14 +444,14 @@ index  counts
 A frame is counted once under counter 0 or once under its cause. A refused frame counts under
 CONTRACT. An aborted frame counts under CONTRACT only, even when part of it was sent.
 
-``STICKY`` holds the first cause in input order since it was last cleared, with the engine's rules.
-The cause of a frame, whether accepted, refused or aborted, is placed at its start segment, and a
-hunting run at its first segment. Places are ordered by beat and within a beat by segment. A cause
-named at the input is shown only once every frame placed before it has left the output or been
-dropped, so a valid ``STICKY`` does not change until the next clear. A cause is shown to every read
-taken more than 10 cycles after the frame that names it ended at the output, or, for a cause named at
-the input, after its segment was taken and every frame placed before it had ended. After reset
-``STICKY`` is clear.
+``STICKY`` holds the first cause in input order since it was last cleared, with the engine's rules,
+except that a refusal is named 4 cycles after the edge that takes its start segment. The cause of a
+frame, whether accepted, refused or aborted, is placed at its start segment, and a hunting run at its
+first segment. Places are ordered by beat and within a beat by segment. A cause named at the input is
+shown only once every frame placed before it has left the output or been dropped, so a valid
+``STICKY`` does not change until the next clear. A cause is shown to every read taken more than 10
+cycles after the frame that names it ended at the output, or, for a cause named at the input, after
+it was named and every frame placed before it had ended. After reset ``STICKY`` is clear.
 
 Registers
 ---------
@@ -477,12 +481,13 @@ offset   name                access  fields
 0x024    CMD1                RW      command bits 63:32, reset 0
 0x028    CMD2                RW      command bits 95:64, reset 0
 0x02C    CMD3                RW      command bits 127:96, reset 0, a write pushes the command
-0x030    CMD_STATUS          RO      [4:0] FIFO level; [8] full; [16] sweep busy
+0x030    CMD_STATUS          RO      [4:0] FIFO level; [8] full, set while 16 commands wait in the FIFO, and
+                                     a push is refused while it or ``ERR_PUSH_FULL`` is set; [16] sweep busy
 0x034    ERR_FLAGS           W1C     sticky error flags, bit positions below
 0x040    OPEN_ID             RO      identifier of the open transaction
 0x044    OPEN_STATUS         RO      [8:0] entries staged; [16] poisoned
-0x048    LAST_ID             RO      identifier of the last ended transaction
-0x04C    LAST_BOUNDARY       RO      boundary of the last committed transaction
+0x048    LAST_ID             RO      identifier of the last ended transaction, reset 0
+0x04C    LAST_BOUNDARY       RO      boundary of the last committed transaction, reset 0
 0x050    LAST_STATE          RO      [1:0] 0 none, 1 COMMITTED, 2 RETIRED, 3 ABORTED
 0x058    SEQ_NEXT            RO      next sequence number to be bound
 0x060    STICKY              W1C     [2:0] first cause since cleared, 0 when clear; [31] valid, write 1

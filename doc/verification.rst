@@ -337,9 +337,10 @@ start segment, with a bad ``empty`` among their discarded segments, and aborts w
 at a held output, with every counter and ``STICKY`` read exactly after each round. ``counter_window``
 holds counter reads to the frames ended more than 10 cycles before the read, and ``prot_level``
 holds frames to a DOWN or UP from two cycles after ``CMD_STATUS`` shows it taken. COUNTER_HI latching
-and a set of ``ERR_FLAGS`` or ``STICKY`` in the cycle of its clear are not tested, because neither can
-be seen at the ports. A bound checker (``cal_nhr_limits_chk``) asserts the in-flight limits where the
-design counts them and at the ports in every test.
+and a set of ``ERR_FLAGS`` in the cycle of its clear are not tested, because neither can be seen at the
+ports. No test names a refusal at the edge of a ``STICKY`` clear. A bound checker
+(``cal_nhr_limits_chk``) asserts the in-flight limits where the design counts them and at the ports in
+every test.
 
 The measurements of the resolver's targets run under ``make nhr-throughput``, ``nhr-latency``,
 ``nhr-update-rate``, ``nhr-commit-latency``, ``nhr-event-latency`` and ``nhr-hash-balance``
