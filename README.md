@@ -122,7 +122,7 @@ customer's. Throughput counts each frame's bus length plus 20 bytes of preamble 
 | queueing wait after four 9,216-byte frames, then 64-byte (89-byte) frames at full bus rate pushing two labels | reported, no target | at most 198 (191) cycles, no frame lost | `latency` |
 | slot writes under 400 Gb/s of 64-byte frames, transactions of 256, 4 and 1 entries | at least 10 M/s | 69.1, 56.8 and 32.0 M/s | `update-rate` |
 | commit effective after reaching the FIFO head with the previous transaction retired | at most 64 cycles | at most 11 cycles over 200 commits | `commit-latency` |
-| clear sweep after reset | `ILM_ENTRIES`/8 cycles | 512 cycles at 4,096 entries, 8,192 at 65,536 | `test` (`txn_sweep_length`) |
+| clear sweep after reset | `CMD_STATUS.sweep_busy` clear `ILM_ENTRIES`/8 + 3 cycles after `rst` falls | back-to-back `CMD_STATUS` reads, in cycles after the first edge with `rst` low: the last read showing it set issued at 508 and the first showing it clear returned at 516 at 4,096 entries, 8,188 and 8,196 at 65,536 | `test` (`txn_sweep_length`, `txn_sweep_length_full`) |
 | synthesis at 533 MHz (1,876 ps), ASAP7 slow corner, 65,536 entries | met | estimated slack +15 ps, 238,855 cells, 544 macros | `synth` |
 | the same at 4,096 entries | met | estimated slack +48 ps, 225,640 cells, 175 macros | `synth` |
 | layout of the whole block at 4,096 entries, setup and hold at WC and BC after detailed routing | no negative slack | met: WC setup +1.6 ps, hold +62.8 ps; BC setup +377.6 ps, hold +27.9 ps; 504,508 standard cells, 175 macros, die 456,063 um2 | `pnr` |
@@ -257,7 +257,7 @@ two pushed labels), as the engine's figure does.
 | commit effective, from the COMMIT write to COMMITTED read | at most 64 cycles | at most 7 cycles over 200 commits | `nhr-commit-latency` |
 | event effective at the select stage | at most 4 cycles, 2 by the specification | from t + 2 over 80 events | `nhr-event-latency` |
 | hash balance, 65,536 flows, groups of 2, 4, 8 and 16 paths with equal bucket counts, and 3 to 15 paths at k = 12 | every path within 10 % of the mean | worst 7.5 % (16 paths), at most 4.4 % at k = 12 | `nhr-hash-balance` |
-| clear sweep after reset | max(`NH_ENTRIES`/8, `BUCKETS`, `PATHS`) cycles | 4,104 cycles from `CMD_STATUS` reads for 4,096, 8,200 for 8,192 | `test` (`sweep_length`, `sweep_length_wide`) |
+| clear sweep after reset | `CMD_STATUS` bit 16 clear max(`NH_ENTRIES`/8, `BUCKETS`, `PATHS`) + 7 cycles after `rst` falls | the first `CMD_STATUS` read showing it clear returned 4,104 cycles after the first edge with `rst` low when the max is 4,096, 8,200 when it is 8,192 | `test` (`sweep_length`, `sweep_length_wide`) |
 | synthesis at 533 MHz (1,876 ps), ASAP7 slow corner, 16,384/16,384/4,096 | met | estimated slack +38 ps, 197,369 cells, 125 macros | `synth-nhr` |
 | the same at 4,096/4,096/2,048 | met | estimated slack +54 ps, 194,558 cells, 85 macros | `synth-nhr` |
 | layout at 4,096/4,096/2,048, setup and hold at WC and BC after detailed routing | no negative slack | met: WC setup +60.9 ps, hold +41.1 ps; BC setup +440.7 ps, hold +14.0 ps; 319,230 standard cells, 85 macros, die 298,104 um2 | `pnr-nhr` |
