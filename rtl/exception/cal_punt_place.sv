@@ -89,6 +89,7 @@ module cal_punt_place
   carry_dec_t carry_dec;
   beat_dec_t beat_dec;
   lane_dec_t [SEGS-1:0] lane_q;
+  lane_t [SEGS-1:0] dest_q;  // lane memory of each segment, from the rotation
   slot_dec_t [SLOTS-1:0] slot_q;
   carry_dec_t carry_q;
   beat_dec_t beat_q;
@@ -296,9 +297,12 @@ module cal_punt_place
     end
   end
 
+  // The rotation of the next beat is known a cycle ahead, so each segment's lane is registered
+  // with the beat to keep the adder off the data steering.
   always_ff @(posedge clk) begin
     if (rst) begin
       lane_q  <= '0;
+      dest_q  <= '0;
       slot_q  <= '0;
       carry_q <= '0;
       beat_q  <= '0;
@@ -307,6 +311,9 @@ module cal_punt_place
       slot_q  <= slot_dec;
       carry_q <= carry_dec;
       beat_q  <= beat_dec;
+      for (int s = 0; s < SEGS; s++) begin
+        dest_q[s] <= beat_rot_next + lane_dec[s].pos;
+      end
     end
   end
 
@@ -444,7 +451,7 @@ module cal_punt_place
       position       = pos_t'(frame_fill) + pos_t'(lane_q[s].pos);
       lane_placed[s] = lane_q[s].member && (!lane_q[s].slot[0] || carry_live);
       lane_we[s]     = 1'b0;
-      lane_dest[s]   = beat_rot + lane_q[s].pos;
+      lane_dest[s]   = dest_q[s];
       lane_row[s]    = '0;
       lane_room      = 1'b0;
       for (int j = 1; j < SLOTS; j++) begin
