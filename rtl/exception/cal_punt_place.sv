@@ -2,29 +2,29 @@
 module cal_punt_place
   import cal_pkg::*;
 #(
-    parameter int unsigned ROW_W = $clog2(PUNT_BEATS),
-    parameter int unsigned PTR_W = ROW_W + 1,
-    parameter int unsigned RUNS  = SEGS + 2,
+    parameter int unsigned ROW_W  = $clog2(PUNT_BEATS),
+    parameter int unsigned PTR_W  = ROW_W + 1,
+    parameter int unsigned RUNS   = SEGS + 2,
     parameter int unsigned LANE_W = $clog2(SEGS)
 ) (
-    input  logic                              clk,
-    input  logic                              rst,
-    input  cal_seg_t   [ SEGS-1:0]            in_seg,        // punt lanes
-    input  cal_cause_e [ SEGS-1:0]            in_cause,
-    input  logic       [PTR_W-1:0]            limit,         // first row past the capacity
-    output logic       [PTR_W-1:0]            wr_ptr,
-    output logic       [PTR_W-1:0]            rel_ptr,
-    output logic       [ SEGS-1:0]            end_valid,     // frame ends of the previous cycle
-    output logic       [ SEGS-1:0]            end_overflow,
-    output logic       [ SEGS-1:0]            mem_we,
-    output logic       [ SEGS-1:0][ROW_W-1:0] mem_waddr,
-    output cal_seg_t   [ SEGS-1:0]            mem_seg,
-    output cal_cause_e [ SEGS-1:0]            mem_cause,
-    output logic       [ RUNS-1:0]            run_valid,     // row descriptor writes, beat order
-    output logic       [ RUNS-1:0][ROW_W-1:0] run_row,
-    output logic       [ RUNS-1:0][ SEGS-1:0] run_lanes,
-    output logic       [ RUNS-1:0][LANE_W-1:0] run_rot,      // lane of the row's first segment
-    output logic       [ RUNS-1:0]            run_start
+    input  logic                               clk,
+    input  logic                               rst,
+    input  cal_seg_t   [ SEGS-1:0]             in_seg,        // punt lanes
+    input  cal_cause_e [ SEGS-1:0]             in_cause,
+    input  logic       [PTR_W-1:0]             limit,         // first row past the capacity
+    output logic       [PTR_W-1:0]             wr_ptr,
+    output logic       [PTR_W-1:0]             rel_ptr,
+    output logic       [ SEGS-1:0]             end_valid,     // frame ends of the previous cycle
+    output logic       [ SEGS-1:0]             end_overflow,
+    output logic       [ SEGS-1:0]             mem_we,
+    output logic       [ SEGS-1:0][ ROW_W-1:0] mem_waddr,
+    output cal_seg_t   [ SEGS-1:0]             mem_seg,
+    output cal_cause_e [ SEGS-1:0]             mem_cause,
+    output logic       [ RUNS-1:0]             run_valid,     // row descriptor writes, beat order
+    output logic       [ RUNS-1:0][ ROW_W-1:0] run_row,
+    output logic       [ RUNS-1:0][  SEGS-1:0] run_lanes,
+    output logic       [ RUNS-1:0][LANE_W-1:0] run_rot,       // lane of the row's first segment
+    output logic       [ RUNS-1:0]             run_start
 );
 
   // Slot 0 is the frame open at the start of a beat, slot j the frame of the j-th start

@@ -186,7 +186,7 @@ module cal_punt_queue
       bank_wdata[b] = '0;
       for (int r = 0; r < RUNS; r++) begin
         if (run_valid[r] && run_row[r][BANK_W-1:0] == BANK_W'(b)) begin
-          bank_we[b]    = 1'b1;
+          bank_we[b] = 1'b1;
           bank_waddr[b] = run_row[r][ROW_W-1:BANK_W];
           bank_wdata[b] = '{
               start: run_start[r],
@@ -316,14 +316,15 @@ module cal_punt_queue
       logic [SEGS-1:0] rest;
       logic            start;
 
-      row   = row_t'(rd_ptr + ptr_t'(j));
-      lanes = window_head[j];
-      rest  = window_wrap[j];
-      start = window_start[j];
+      row = row_t'(rd_ptr + ptr_t'(j));
       if (j == 0 && row_split) begin
         lanes = window_wrap[0];
         rest  = '0;
         start = 1'b0;
+      end else begin
+        lanes = window_head[j];
+        rest  = window_wrap[j];
+        start = window_start[j];
       end
 
       if (open
