@@ -8,12 +8,18 @@ module cal_punt_queue_chk
     input logic rst,
 
     // placement
-    input logic [SEGS-1:0]             placed,
-    input logic [SEGS-1:0][LANE_W-1:0] dest,
-    input logic                        carry_new_row,
-    input logic [SEGS-1:0]             carry_lanes,
-    input logic [  SEGS:1]             new_room,
-    input logic [  SEGS:1][LANE_W-1:0] new_rot,
+    input logic [  SEGS-1:0]             placed,
+    input logic [  SEGS-1:0][LANE_W-1:0] dest,
+    input logic                          carry_new_row,
+    input logic [  SEGS-1:0]             carry_lanes,
+    input logic [    SEGS:1]             new_room,
+    input logic [    SEGS:1][LANE_W-1:0] new_rot,
+    input logic                          frame_open,
+    input logic                          frame_drop,
+    input logic [  LANE_W:0]             frame_fill,
+    input logic [LANE_W-1:0]             frame_rot,
+    input logic [  SEGS-1:0]             frame_lanes,
+    input logic [LANE_W-1:0]             beat_rot,
 
     // read merge
     input logic issue,
@@ -32,6 +38,43 @@ module cal_punt_queue_chk
       else $error("punt lanes %0d and %0d both placed in lane memory %0d", s, t, dest[s]);
     end
   end
+
+  // Lanes of a row holding its first count segments from lane first
+  function automatic logic [SEGS-1:0] run_of(logic [LANE_W-1:0] first, logic [LANE_W:0] count);
+    logic [SEGS-1:0] lanes;
+    lanes = '0;
+    for (int k = 0; k < SEGS; k++) begin
+      if (k < int'(count)) begin
+        lanes[LANE_W'(k)+first] = 1'b1;
+      end
+    end
+    return lanes;
+  endfunction
+
+  // The open frame's row holds a run from its first lane, and the next beat goes on after it
+  open_row_is_run :
+  assert property (@(posedge clk) disable iff (rst)
+    frame_open && !frame_drop |-> frame_fill != '0 && frame_lanes == run_of(
+      frame_rot, frame_fill
+  ))
+  else
+    $error(
+        "open punt row with lanes %b is no run of %0d from lane %0d",
+        frame_lanes,
+        frame_fill,
+        frame_rot
+    );
+
+  beat_follows_open_row :
+  assert property (@(posedge clk) disable iff (rst)
+    frame_open && !frame_drop |-> beat_rot == frame_rot + LANE_W'(frame_fill))
+  else
+    $error(
+        "punt beat rotation %0d does not follow the open row (lane %0d, %0d segments)",
+        beat_rot,
+        frame_rot,
+        frame_fill
+    );
 
   row_full_before_next :
   assert property (@(posedge clk) disable iff (rst) carry_new_row |-> carry_lanes == '1)
