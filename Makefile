@@ -72,13 +72,15 @@ TB_REF := $(or $(filter-out dv/ref/test_%.c,$(wildcard dv/ref/*.c)),dv/ref/*.c)
 TB_SOURCES = $(addprefix -f ,$(TB_FILES)) $(TB_REF)
 
 # Unit testbenches list their own sources, design files included
-UNIT_TBS := ingress update common
+UNIT_TBS := ingress update common exception
 UNIT_TOP_ingress := cal_ingress_tb
 UNIT_DUT_ingress := cal_ingress
 UNIT_TOP_update := cal_update_tb
 UNIT_DUT_update := cal_update_engine
 UNIT_TOP_common := cal_rf_2p_tb
 UNIT_DUT_common := cal_rf_2p
+UNIT_TOP_exception := cal_punt_queue_tb
+UNIT_DUT_exception := cal_punt_queue
 
 # MODEL CHECKING
 RUMUR ?= rumur
