@@ -38,14 +38,26 @@ Testbench
 - Every test starts the device from a random two-state state drawn from its seed.
 
 Unit testbenches exist only for the ingress parser (``dv/unit/ingress``), the update engine
-(``dv/unit/update``) and the two-port RAM wrappers (``dv/unit/common``), each with its own model of
-its rules. The RAM testbench drives both wrappers with the same random traffic and compares every
-read with a plain array. In the ``conflict`` tests the write meets a busy bank in every cycle, and
-half the reads take the address written in the cycle before, which the parity banks answer from
-their holding register. The ``random`` tests add idle cycles and reads of unwritten words. Each
+(``dv/unit/update``), the punt queue (``dv/unit/exception``) and the two-port RAM wrappers
+(``dv/unit/common``), each with its own model of its rules. The RAM testbench drives both wrappers
+with the same random traffic and compares every read with a plain array. In the ``conflict`` tests
+the write meets a busy bank in every cycle, and half the reads take the address written in the cycle
+before, which the parity banks answer from their holding register. The ``random`` tests add idle cycles and reads of unwritten words. Each
 test runs at three shapes (256 x 40, 1,024 x 8 with two macro rows to a bank, and 64 x 300) and
 ends by reading back every word written. The reference model has directed checks
 of its own (``dv/ref/test_ref.c``), which ``make test`` builds and runs first.
+
+The punt queue testbench drives ``cal_punt_queue`` at its ports the way the editor's punt segment
+buffer does. Valid lanes are packed from lane 0, and frames of 1 to 288 segments start in any lane,
+two to a beat, with short and idle beats inside frames, error ends, cut frames and segments outside
+frames. The model rebuilds each frame from the input and checks every output segment, its order and
+cause, and every end report in its lane, at the latency that the first report sets. While the output
+is held from an empty queue, a frame must be kept whenever its ceil(n/4) rows fit beside the rows of
+the frames kept before it (``punt_report``, ``punt_held_lane0`` to ``punt_held_lane3``,
+``punt_corners``). Under random ready, a dropped frame must not fit even when every earlier frame not
+yet out still counts as held (``punt_random1`` to ``punt_random8``). ``punt_full_rate`` fills every
+lane with the output ready and allows no drop, and ``punt_reset`` resets in mid-traffic and starts a
+frame in the first cycle after reset.
 
 Tests
 -----
