@@ -14,8 +14,13 @@ bind cal_punt_queue cal_punt_queue_chk u_punt_queue_chk (
     .frame_rot    (u_place.frame_rot),
     .frame_lanes  (u_place.frame_lanes),
     .beat_rot     (u_place.beat_rot),
+    .run_valid    (run_valid),
+    .run_lanes    (run_lanes),
+    .run_rot      (run_rot),
+    .row_ready    (row_ready[0]),
+    .window_wrap  (window_wrap[0]),
     .issue        (issue),
     .row_split    (row_split),
-    .split_next   (split_next),
+    .split_next   (row_split_next),
     .take_count   (take_count)
 );

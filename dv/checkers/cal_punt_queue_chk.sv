@@ -2,7 +2,8 @@
 module cal_punt_queue_chk
   import cal_pkg::*;
 #(
-    parameter int unsigned LANE_W = $clog2(SEGS)
+    parameter int unsigned LANE_W = $clog2(SEGS),
+    parameter int unsigned RUNS   = SEGS + 2
 ) (
     input logic clk,
     input logic rst,
@@ -21,10 +22,17 @@ module cal_punt_queue_chk
     input logic [  SEGS-1:0]             frame_lanes,
     input logic [LANE_W-1:0]             beat_rot,
 
+    // row descriptor writes
+    input logic [RUNS-1:0]             run_valid,
+    input logic [RUNS-1:0][  SEGS-1:0] run_lanes,
+    input logic [RUNS-1:0][LANE_W-1:0] run_rot,
+
     // read merge
-    input logic issue,
-    input logic row_split,
-    input logic split_next,
+    input logic                      row_ready,    // window row 0
+    input logic [          SEGS-1:0] window_wrap,  // window row 0
+    input logic                      issue,
+    input logic                      row_split,
+    input logic                      split_next,
     input logic [$clog2(SEGS+1)-1:0] take_count
 );
 
@@ -87,7 +95,22 @@ module cal_punt_queue_chk
   cover property (@(posedge clk) disable iff (rst)
     (new_room[1] && new_rot[1] != '0) || (new_room[2] && new_rot[2] != '0));
 
+  for (genvar r = 0; r < RUNS; r++) begin : g_run
+    run_starts_at_first_lane :
+    assert property (@(posedge clk) disable iff (rst) run_valid[r] |-> run_lanes[r][run_rot[r]])
+    else
+      $error(
+          "punt row descriptor with lanes %b has no segment in its first lane %0d",
+          run_lanes[r],
+          run_rot[r]
+      );
+  end
+
   // READ MERGE
+  split_row_waits :
+  assert property (@(posedge clk) disable iff (rst) row_split |-> row_ready && window_wrap != '0)
+  else $error("punt row split without wrap lanes waiting");
+
   // The wrap lanes of a split row lie below every head, so they always lead the next beat
   wrap_leaves_next :
   assert property (@(posedge clk) disable iff (rst) issue && row_split |-> take_count != '0)

@@ -2,29 +2,29 @@
 module cal_punt_place
   import cal_pkg::*;
 #(
-    parameter int unsigned ROW_W  = $clog2(PUNT_BEATS),
-    parameter int unsigned PTR_W  = ROW_W + 1,
-    parameter int unsigned RUNS   = SEGS + 2,
-    parameter int unsigned LANE_W = $clog2(SEGS)
+    parameter int unsigned ROW_W = $clog2(PUNT_BEATS),
+    parameter int unsigned PTR_W = ROW_W + 1,
+    parameter int unsigned RUNS = SEGS + 2,
+    parameter int unsigned LANE_IDX_W = $clog2(SEGS)
 ) (
-    input  logic                               clk,
-    input  logic                               rst,
-    input  cal_seg_t   [ SEGS-1:0]             in_seg,        // punt lanes
-    input  cal_cause_e [ SEGS-1:0]             in_cause,
-    input  logic       [PTR_W-1:0]             limit,         // first row past the capacity
-    output logic       [PTR_W-1:0]             wr_ptr,
-    output logic       [PTR_W-1:0]             rel_ptr,
-    output logic       [ SEGS-1:0]             end_valid,     // frame ends of the previous cycle
-    output logic       [ SEGS-1:0]             end_overflow,
-    output logic       [ SEGS-1:0]             mem_we,
-    output logic       [ SEGS-1:0][ ROW_W-1:0] mem_waddr,
-    output cal_seg_t   [ SEGS-1:0]             mem_seg,
-    output cal_cause_e [ SEGS-1:0]             mem_cause,
-    output logic       [ RUNS-1:0]             run_valid,     // row descriptor writes, beat order
-    output logic       [ RUNS-1:0][ ROW_W-1:0] run_row,
-    output logic       [ RUNS-1:0][  SEGS-1:0] run_lanes,
-    output logic       [ RUNS-1:0][LANE_W-1:0] run_rot,       // lane of the row's first segment
-    output logic       [ RUNS-1:0]             run_start
+    input logic clk,
+    input logic rst,
+    input cal_seg_t [SEGS-1:0] in_seg,  // punt lanes
+    input cal_cause_e [SEGS-1:0] in_cause,
+    input logic [PTR_W-1:0] limit,  // first row past the capacity
+    output logic [PTR_W-1:0] wr_ptr,
+    output logic [PTR_W-1:0] rel_ptr,
+    output logic [SEGS-1:0] end_valid,  // frame ends of the previous cycle
+    output logic [SEGS-1:0] end_overflow,
+    output logic [SEGS-1:0] mem_we,
+    output logic [SEGS-1:0][ROW_W-1:0] mem_waddr,
+    output cal_seg_t [SEGS-1:0] mem_seg,
+    output cal_cause_e [SEGS-1:0] mem_cause,
+    output logic [RUNS-1:0] run_valid,  // row descriptor writes, beat order
+    output logic [RUNS-1:0][ROW_W-1:0] run_row,
+    output logic [RUNS-1:0][SEGS-1:0] run_lanes,
+    output logic [RUNS-1:0][LANE_IDX_W-1:0] run_rot,  // lane of the row's first segment
+    output logic [RUNS-1:0] run_start
 );
 
   // Slot 0 is the frame open at the start of a beat, slot j the frame of the j-th start
@@ -37,10 +37,10 @@ module cal_punt_place
 
   typedef logic [PTR_W-1:0] ptr_t;
   typedef logic [ROW_W-1:0] row_t;
-  typedef logic [LANE_W-1:0] lane_t;
-  typedef logic [LANE_W:0] fill_t;  // 0 to SEGS
-  localparam int unsigned FILLS = 2 ** (LANE_W + 1);
-  typedef logic [LANE_W+1:0] pos_t;  // fill plus a lane count
+  typedef logic [LANE_IDX_W-1:0] lane_t;
+  typedef logic [LANE_IDX_W:0] fill_t;  // 0 to SEGS
+  localparam int unsigned FILLS = 2 ** (LANE_IDX_W + 1);
+  typedef logic [LANE_IDX_W+1:0] pos_t;  // fill plus a lane count
   typedef logic [SLOT_IDX_W-1:0] slot_t;
   typedef ptr_t [SEGS:0] ptr_set_t;  // a base pointer plus 0 to SEGS
   typedef logic [SEGS:0] flag_set_t;
@@ -55,12 +55,12 @@ module cal_punt_place
   typedef struct packed {
     logic            exists;
     logic            ends;
-    logic            error;   // error on the end segment
-    logic            cut;     // a start came before the end
-    fill_t           ahead;   // rows kept by the earlier new frames of the beat
-    fill_t           fill;    // its segments in the beat
-    lane_t           first;   // position of its start segment
-    logic [SEGS-1:0] lanes;   // positions of its segments
+    logic            error;      // error on the end segment
+    logic            cut;        // a start came before the end
+    fill_t           ahead;      // rows kept by the earlier new frames of the beat
+    fill_t           count;      // its segments in the beat
+    lane_t           first;      // position of its start segment
+    logic [SEGS-1:0] positions;  // positions of its segments
   } slot_dec_t;
 
   typedef struct packed {
@@ -186,20 +186,18 @@ module cal_punt_place
     return value;
   endfunction
 
-  function automatic logic [SEGS-1:0] rotate(logic [SEGS-1:0] lanes, lane_t by);
-    logic [SEGS-1:0] value;
-    for (int i = 0; i < SEGS; i++) begin
-      value[lane_t'(i)+by] = lanes[i];
+  function automatic logic [SEGS-1:0] rotate(logic [SEGS-1:0] positions, lane_t by);
+    logic [SEGS-1:0] lanes;
+    for (int m = 0; m < SEGS; m++) begin
+      lanes[m] = positions[lane_t'(m)-by];
     end
-    return value;
+    return lanes;
   endfunction
 
   // INPUT DECODE
-  // Everything that depends on the beat alone is worked out before the input register. A segment
-  // belongs to the frame of the last start before it (slot 0 when none), and segments after that
-  // frame's end are outside a frame and ignored. The members of a beat take consecutive lanes from
-  // the beat's rotation, so the frames of one beat never share a lane memory, and a frame runs on
-  // from lane to lane and wraps to lane 0 within its row, four segments to a row.
+  // A segment belongs to the frame of the last start before it (slot 0 when none), and segments
+  // after that frame's end are ignored. The members of a beat take consecutive lane memories from
+  // the beat's rotation, so a frame fills each row from its first lane and wraps within it.
   always_comb begin
     logic  [SEGS-1:0] lane_start;
     logic  [SEGS-1:0] lane_eop;
@@ -253,15 +251,15 @@ module cal_punt_place
           slot_dec[j].first  = lane_dec[s].pos;
         end
         if (lane_dec[s].member && lane_dec[s].slot[j]) begin
-          count                              = count + 1'b1;
-          slot_dec[j].lanes[lane_dec[s].pos] = 1'b1;
+          count                                  = count + 1'b1;
+          slot_dec[j].positions[lane_dec[s].pos] = 1'b1;
           if (lane_dec[s].last) begin
             slot_dec[j].ends  = 1'b1;
             slot_dec[j].error = in_seg[s].error;
           end
         end
       end
-      slot_dec[j].fill = fill_t'(count);
+      slot_dec[j].count = fill_t'(count);
       if (j == 0) begin
         carry_dec.count = count;
       end
@@ -401,7 +399,7 @@ module cal_punt_place
       endcase
       slot_room[j]  = slot_room[j] && slot_q[j].exists;
       slot_rot[j]   = beat_rot + slot_q[j].first;
-      slot_lanes[j] = rotate(slot_q[j].lanes, beat_rot);
+      slot_lanes[j] = rotate(slot_q[j].positions, beat_rot);
     end
 
     case (view)
@@ -486,8 +484,9 @@ module cal_punt_place
   end
 
   // NEXT FRAME STATE
-  // The write pointer stops at the limit when a frame of the beat found no room. The row, fill and
-  // lanes of a frame that found no room are never used, so they load without waiting for the flags.
+  // The write pointer stops at the limit when a frame of the beat found no room. The row, fill,
+  // rotation and lanes of a frame that found no room are never used, so they load without waiting
+  // for the flags.
   always_comb begin
     beat_rot_next    = beat_rot + beat_q.members;
     wr_ptr_next      = kept_ptr;
@@ -513,7 +512,7 @@ module cal_punt_place
         frame_drop_next  = !slot_q[j].ends && !slot_room[j];
         frame_first_next = slot_first[j];
         frame_row_next   = slot_row[j];
-        frame_fill_next  = slot_q[j].fill;
+        frame_fill_next  = slot_q[j].count;
         frame_rot_next   = slot_rot[j];
         frame_lanes_next = slot_lanes[j];
         frame_start_next = 1'b1;

@@ -100,7 +100,7 @@ module cal_punt_queue
   logic [SEGS-1:0] window_wrap_next[SEGS];
   logic window_start_next[SEGS];
   logic row_split;  // the head of window row 0 has left, its wrap lanes have not
-  logic split_next;
+  logic row_split_next;
   logic take;  // a run is taken
   logic [SEGS-1:0] taken_lanes;
   logic [STARTS_W-1:0] take_count;
@@ -294,36 +294,37 @@ module cal_punt_queue
   // MERGE RELEASED ROWS
   // Runs of lanes join the beat while they lie above every lane taken so far. A row whose segments
   // wrap ends the beat after its head and leaves its wrap lanes for the next one, because those lie
-  // below its head.
+  // below its head. Punted frames have two segments or more, because a frame that ends in its start
+  // segment is refused at the input, so a back-to-back stream never needs a third start in a beat.
   always_comb begin
     logic [    SEGS-1:0] below;
     logic [STARTS_W-1:0] starts;
     logic                open;
 
-    take        = 1'b0;
-    taken_lanes = '0;
-    below       = '0;
-    starts      = '0;
-    open        = 1'b1;
-    take_count  = '0;
-    split_next  = row_split;
-    lane_re     = '0;
-    lane_raddr  = '0;
+    take           = 1'b0;
+    taken_lanes    = '0;
+    below          = '0;
+    starts         = '0;
+    open           = 1'b1;
+    take_count     = '0;
+    row_split_next = row_split;
+    lane_re        = '0;
+    lane_raddr     = '0;
 
     for (int j = 0; j < SEGS; j++) begin
       row_t            row;
       logic [SEGS-1:0] lanes;
-      logic [SEGS-1:0] rest;
+      logic [SEGS-1:0] wrap_left;
       logic            start;
 
       row = row_t'(rd_ptr + ptr_t'(j));
       if (j == 0 && row_split) begin
         lanes = window_wrap[0];
-        rest  = '0;
+        wrap_left = '0;
         start = 1'b0;
       end else begin
         lanes = window_head[j];
-        rest  = window_wrap[j];
+        wrap_left = window_wrap[j];
         start = window_start[j];
       end
 
@@ -346,11 +347,11 @@ module cal_punt_queue
             below[s] = below[s] | taken_lanes[t];
           end
         end
-        if (rest != '0) begin
-          split_next = 1'b1;
-          open       = 1'b0;
+        if (wrap_left != '0) begin
+          row_split_next = 1'b1;
+          open           = 1'b0;
         end else begin
-          split_next = 1'b0;
+          row_split_next = 1'b0;
           take_count = take_count + 1'b1;
         end
       end else begin
@@ -395,7 +396,7 @@ module cal_punt_queue
       taken_data    <= taken_address;
       if (issue) begin
         rd_ptr    <= rd_ptr_next;
-        row_split <= split_next;
+        row_split <= row_split_next;
       end
     end
   end
