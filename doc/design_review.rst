@@ -198,3 +198,34 @@ RC-6   The update port keeps a sweep counter that must run     minor     Not cha
        in step with the shadow's.                                        in every test, and the atomicity proof holds it as an   sweep_length_wide, make formal
                                                                          invariant.
 =====  ======================================================  ========  ======================================================  ============================
+
+Punt queue placement
+--------------------
+
+The punt queue's placement and read side were changed after both blocks had been laid out, because
+back-to-back punted frames took more queue beats than the specification counts (PQ-1). The change
+was then read through by a reviewer with no part in it, who worked the cases below through it cycle
+by cycle and ran bounded proofs and random unit runs of the queue.
+
+=====  ======================================================  ========  ======================================================  ============================
+id     failing case                                            severity  fix                                                     covered by
+=====  ======================================================  ========  ======================================================  ============================
+PQ-1   With ``punt_ready`` low, 27 punted frames of 256 bytes  serious   The members of a beat take consecutive lane memories    exc_punt_fill,
+       and one of 9,216 bytes arrive back to back (126 queue             from a rotation that carries on from the open frame,    exc_punt_sizes, punt_report,
+       beats). The punt buffer packs segments from lane 0, so            and each frame fills its rows four segments at a time   punt_held_lane0 to 3,
+       each short frame reached the queue as 3, 4 and 1                  from its first lane, wrapping within the row. The read  punt_random1 to 8, make formal
+       segments. A new frame kept its arrival lanes in its               side sends a wrapping row's head, then its wrap lanes
+       first row, and the open frame moved to a fresh row                at the start of the next beat. The checker asserts
+       when its lanes met the next start, so each frame took             that a frame opens a row only when its current row is
+       one row more than ceil(n/4) and the last frame was                full.
+       lost as PUNT_OVERFLOW.
+PQ-2   A beat of one-segment punted frames needs a third       minor     Not changed. A frame that ends in its start segment is  contract, punt_full_rate
+       start in an output beat once its rows wrap, so such a             refused at the input, so punted frames have two
+       stream would leave slower than it arrives.                        segments or more and a beat never needs a third start.
+PQ-3   The rotation adder sat in front of the data steering    minor     Each segment's lane is registered with its beat, from   make synth
+       of every lane memory, which left the exception unit               the next beat's rotation known a cycle ahead.
+       6 ps of slack after buffering.
+PQ-4   The lane rotation wrote its result through a computed   minor     Each lane reads the position that rotates into it.      make synth, make equiv
+       index, and synthesis warned that a bit might be left
+       unknown.
+=====  ======================================================  ========  ======================================================  ============================
