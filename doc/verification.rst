@@ -143,8 +143,9 @@ checks, the long measurements, ``random-long`` and every netlist check below run
   commit atomicity together give the command-level commit rule by an argument written in that
   README, not by one proof, and the direct ``commit`` task is bounded to depth 21. The editor's punt
   buffer and event queue bounds are checked from reset to depth 11, and a cover task of the same
-  depth must reach a full punt buffer. The engine's ``reach`` task runs by hand only
-  (``make formal-reach``).
+  depth must reach a full punt buffer. The punt queue's placement rules and the ceil(n/4) rows of
+  each kept punted frame are full proofs at 8 and at 128 rows. The engine's ``reach`` task runs by
+  hand only (``make formal-reach``).
 - ``make mutants`` plants each row of ``dv/mutants/mutants.tsv`` and of ``dv/mutants/targeted.tsv``
   (deliberate test bugs) in a copy of the tree and runs its catching test. A row counts as killed
   only when the simulator reports errors or a fatal (an assertion, the scoreboard or the cycle

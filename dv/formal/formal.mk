@@ -21,6 +21,11 @@ EDITOR_TASKS := punt events reach
 NHR_SBY := dv/formal/cal_nhr_formal.sby
 NHR_PREFIX := $(FORMAL_OUT)/{task}/cal_nhr_formal
 
+# Punt queue placement rules and rows per frame, from a fourth proof file
+PUNT_SBY := dv/formal/cal_punt_formal.sby
+PUNT_PREFIX := $(FORMAL_OUT)/{task}/cal_punt_formal
+PUNT_TASKS := place place_full place_reach
+
 # $(call formal_prefix,PREFIX,TASK) is the prefix sby takes for one task. Tasks of one proof file
 # that start together must not share sby's status database, which breaks with a disk I/O error.
 formal_prefix = $(subst {task},$(2),$(1))
@@ -32,19 +37,20 @@ NHR_MANUAL := nhr_reach
 # the time it waits for a slot.
 FORMAL_RUNS := engine-order engine-atomic engine-content engine-commit nhr-nhr_atomic editor-punt \
   nhr-nhr_bound editor-events nhr-nhr_prot nhr-nhr_drain editor-reach engine-fifo engine-progress \
-  engine-ops
+  engine-ops punt-place_full punt-place punt-place_reach
 
 .PHONY: formal formal-runs $(addprefix formal-run-,$(FORMAL_RUNS))
 .PHONY: $(addprefix formal-,$(FORMAL_TASKS) $(FORMAL_MANUAL) $(NHR_TASKS) $(NHR_MANUAL))
 
 formal:
-	@rm -rf $(addprefix $(FORMAL_OUT)/,$(FORMAL_TASKS) $(EDITOR_TASKS) $(NHR_TASKS))
+	@rm -rf $(addprefix $(FORMAL_OUT)/,$(FORMAL_TASKS) $(EDITOR_TASKS) $(NHR_TASKS) $(PUNT_TASKS))
 	@mkdir -p $(FORMAL_OUT)
 	@$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) formal-runs || true
 	@status=0; \
 	$(PYTHON) dv/formal/formal_summary.py --prefix '$(FORMAL_PREFIX)' $(FORMAL_TASKS) || status=1; \
 	$(PYTHON) dv/formal/formal_summary.py --prefix '$(EDITOR_PREFIX)' $(EDITOR_TASKS) || status=1; \
 	$(PYTHON) dv/formal/formal_summary.py --prefix '$(NHR_PREFIX)' $(NHR_TASKS) || status=1; \
+	$(PYTHON) dv/formal/formal_summary.py --prefix '$(PUNT_PREFIX)' $(PUNT_TASKS) || status=1; \
 	exit $$status
 
 formal-runs: $(addprefix formal-run-,$(FORMAL_RUNS))
@@ -60,6 +66,10 @@ $(addprefix formal-run-editor-,$(EDITOR_TASKS)): formal-run-editor-%:
 $(addprefix formal-run-nhr-,$(NHR_TASKS)): formal-run-nhr-%:
 	@mkdir -p $(FORMAL_OUT)/$*
 	@$(SBY) -f --prefix $(call formal_prefix,$(NHR_PREFIX),$*) $(NHR_SBY) $* >$(FORMAL_OUT)/sby-$*.log 2>&1 || true
+
+$(addprefix formal-run-punt-,$(PUNT_TASKS)): formal-run-punt-%:
+	@mkdir -p $(FORMAL_OUT)/$*
+	@$(SBY) -f --prefix $(call formal_prefix,$(PUNT_PREFIX),$*) $(PUNT_SBY) $* >$(FORMAL_OUT)/sby-punt-$*.log 2>&1 || true
 
 # One task alone, for debugging, or a task outside CI
 $(addprefix formal-,$(FORMAL_TASKS) $(FORMAL_MANUAL)): formal-%:
@@ -87,3 +97,10 @@ formal-nhr:
 	@rm -rf $(addprefix $(FORMAL_OUT)/,$(NHR_TASKS)) && mkdir -p $(FORMAL_OUT)
 	@$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(addprefix formal-run-nhr-,$(NHR_TASKS)) || true
 	@$(PYTHON) dv/formal/formal_summary.py --prefix '$(NHR_PREFIX)' $(NHR_TASKS)
+
+# Punt queue placement proofs alone
+.PHONY: formal-punt
+formal-punt:
+	@rm -rf $(addprefix $(FORMAL_OUT)/,$(PUNT_TASKS)) && mkdir -p $(FORMAL_OUT)
+	@$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(addprefix formal-run-punt-,$(PUNT_TASKS)) || true
+	@$(PYTHON) dv/formal/formal_summary.py --prefix '$(PUNT_PREFIX)' $(PUNT_TASKS)
