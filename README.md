@@ -77,7 +77,8 @@ generated header [sw/cal_regs.h](sw/cal_regs.h).
   uniform or pipe mode. Bytes are realigned across segments and beats with two frames a beat, and a
   packer sends at most two starts a beat under output ready.
 - Exception attribution with one cause per discarded or punted frame, 64-bit counters, a sticky first
-  cause in input order with interrupt, and a 128-beat punt queue with per-frame release and rollback.
+  cause in input order with interrupt, and a 128-beat punt queue with per-frame release and rollback,
+  which packs a punted frame of n segments into ceil(n/4) queue beats in whatever lane it arrives.
 - AXI4-Lite register block. The C register header is generated from the RTL package by
   `sw/gen_regs.py`, and `make lint` fails when the committed header differs from its output.
 
@@ -123,9 +124,9 @@ customer's. Throughput counts each frame's bus length plus 20 bytes of preamble 
 | slot writes under 400 Gb/s of 64-byte frames, transactions of 256, 4 and 1 entries | at least 10 M/s | 69.1, 56.8 and 32.0 M/s | `update-rate` |
 | commit effective after reaching the FIFO head with the previous transaction retired | at most 64 cycles | at most 11 cycles over 200 commits | `commit-latency` |
 | clear sweep after reset | `CMD_STATUS.sweep_busy` clear `ILM_ENTRIES`/8 + 3 cycles after `rst` falls | back-to-back `CMD_STATUS` reads, in cycles after the first edge with `rst` low: the last read showing it set issued at 508 and the first showing it clear returned at 516 at 4,096 entries, 8,188 and 8,196 at 65,536 | `test` (`txn_sweep_length`, `txn_sweep_length_full`) |
-| synthesis at 533 MHz (1,876 ps), ASAP7 slow corner, 65,536 entries | met | estimated slack +15 ps, 238,855 cells, 544 macros | `synth` |
-| the same at 4,096 entries | met | estimated slack +48 ps, 225,640 cells, 175 macros | `synth` |
-| layout of the whole block at 4,096 entries, setup and hold at WC and BC after detailed routing | no negative slack | met: WC setup +1.6 ps, hold +62.8 ps; BC setup +377.6 ps, hold +27.9 ps; 504,508 standard cells, 175 macros, die 456,063 um2 | `pnr` |
+| synthesis at 533 MHz (1,876 ps), ASAP7 slow corner, 65,536 entries | met | estimated slack +28 ps, 238,424 cells, 544 macros | `synth` |
+| the same at 4,096 entries | met | estimated slack +34 ps, 225,114 cells, 175 macros | `synth` |
+| layout of the whole block at 4,096 entries, setup and hold at WC and BC after detailed routing | no negative slack | met: WC setup +60.1 ps, hold +57.9 ps; BC setup +453.5 ps, hold +18.2 ps; 496,562 standard cells, 175 macros, die 456,283 um2 | `pnr` |
 | layout routing, whole block | every net routed, no router DRC violation | met: 0 open nets, 0 DRC violations | `pnr` |
 | layout routing, data buffer alone (`cal_dbuf`, 64 macros) | every net routed, no router DRC violation | met: 0 open nets, 0 DRC violations (hold missed, see known issues) | `pnr-units` (`pnr-unit-cal_dbuf`) |
 
@@ -135,10 +136,10 @@ register read, so it is an upper bound. The synthesis slack is the tool's estima
 The layout slacks are those of the flow's final reports, after detailed routing. Every layout with
 the two-bank storage routed with no open net and no DRC violation, and hold is what detailed routing
 moves. Hold is repaired with 60 ps in hand (`syn/config.mk`) after the clock tree and after global
-routing, and once more on the extracted wires of the routed design. Without that last repair the
-layout of the tree before the shared transaction core missed BC hold by 18.6 ps on three paths from
-the punt queue's output register to `punt_data`, because the clock wires that detailed routing lays
-move the latency of the port clock. The layout took 18 minutes on 4 threads.
+routing, and once more on the extracted wires of the routed design. Before that last repair this
+tree's layout misses hold by 41.1 ps on 16 paths from the punt queue's output register to
+`punt_data`, because the clock wires that detailed routing lays move the latency of the port clock.
+The layout took 22 minutes on 4 threads.
 
 Verification results, also on this tree:
 
@@ -146,21 +147,22 @@ Verification results, also on this tree:
 |---|---|---|---|
 | lint (Verilator `-Wall`, slang) at both sizes, register header | clean, every waiver with a reason | clean | `lint` |
 | synthesis lint | no unintended latch, loop, undriven or multiply driven net | no latch, loop, undriven or multiply driven net | `elab` |
-| reference model checks, unit and top-level tests | all pass | all 95 pass | `test` |
-| line and branch coverage of `rtl/` in Verilator, over the engine's tests | 90 % of lines and of branches, every exclusion with a reason, every cover point reached | 98.2 % of line points (1,020 of 1,039), 98.0 % of branch points (1,190 of 1,214), 8 exclusions with reasons, every cover point reached | `coverage` |
-| mutants (30 drawn and 1 targeted deliberate test bug, in copies; M19 left the table when its line moved into a shared module, and M32 was drawn) | every row killed, at most two waived with a reason | 31 of 31 killed | `mutants` |
+| reference model checks, unit and top-level tests | all pass | all 115 pass | `test` |
+| line and branch coverage of `rtl/` in Verilator, over the engine's tests | 90 % of lines and of branches, every exclusion with a reason, every cover point reached | 98.4 % of line points (1,124 of 1,142), 98.2 % of branch points (1,273 of 1,296), 8 exclusions with reasons, every cover point reached | `coverage` |
+| mutants (30 drawn and 1 targeted deliberate test bug, in copies; M19 left the table when its line moved into a shared module, and M32 was drawn; M05, M20 and M30 left when the punt queue's placement was rewritten, and M33 to M35 were drawn) | every row killed, at most two waived with a reason | 31 of 31 killed | `mutants` |
 | proofs at 16 entries, with reset in any cycle and refused pushes | full proofs, or bounded with the depth stated | full proofs of result order, progress, commit atomicity, defined operations, command FIFO order with the refusal rule, and committed content; `commit` bounded to depth 21 | `formal` |
+| punt queue placement at 8 and at 128 rows: distinct lane memories, rows filled before the next opens, and ceil(n/4) rows for each kept punted frame | full proofs, or bounded with the depth stated | full proofs by k-induction at depth 8 | `formal` |
 | editor punt buffer (8 segments) and event queue (8 events) | full proofs, or bounded with the depth stated | never exceeded, checked from reset to depth 11; a full punt buffer is reached | `formal` |
 | Murphi models of the transaction protocol | no error, each run within five minutes | no error found (3,217,076 and 83,993 states) | `model` |
 | random test, four seeds | all pass | 8.46 M frames in 27.1 M cycles with 96 resets in mid-traffic, all pass | `random-long` |
-| synthesized netlist at 4,096 entries, `commit_traffic` against the model from unknown values | passes | passes, 4,111 frames, tshark checked 3,921 forwarded frames | `gate-sim` |
+| synthesized netlist at 4,096 entries, `commit_traffic` against the model from unknown values | passes | passes, 4,111 frames, tshark checked 3,921 forwarded frames; `exc_punt_fill` and `exc_punt_sizes` on the same netlist also pass, tshark checked 28 and 1,389 punted frames | `gate-sim` (`GATE_TEST=exc_punt_fill`, `GATE_TEST=exc_punt_sizes`) |
 | synthesized netlist started from unknown values | every control output known after reset | every control output known in 2,000 cycles after reset, with idle inputs at 0 and at X; a copy with `irq` left unknown is reported | `gate-reset` |
 | synthesized netlist against the RTL | equivalent | equivalent (exit 0), 175 macros compared at their pins | `equiv-synth` |
 | routed netlist that `make pnr` writes, against the RTL | equivalent | equivalent (exit 0), 175 macros compared at their pins, tap cells left out | `equiv` |
 
-Every row above was measured on this tree, after both update engines moved onto one transaction
-core, except `random-long`, which was last run before the move to two-bank storage, and `model`,
-whose models have not changed since they were run. The netlists of `gate-sim`, `gate-reset`,
+Every row above was measured on this tree, after the punt queue's placement was changed to pack
+each frame into ceil(n/4) beats, except `random-long`, which was last run before the move to
+two-bank storage, and `model`, whose models have not changed since they were run. The netlists of `gate-sim`, `gate-reset`,
 `equiv-synth` and `equiv` are those of this tree's `synth` and `pnr` runs.
 
 ## Next-hop resolver
@@ -290,11 +292,9 @@ gives it. The sweep figures include the register reads that observe it.
 
 ### MPLS engine
 
-- The engine's layout meets WC setup by 1.6 ps only. The synthesis estimate at the same size is
-  +48 ps.
 - Under other work on the machine (load average 15 to 40) the editor's `punt` bound, the engine's
   `order` proof and the resolver's `nhr_atomic` can run past their time limits, and each passed when
-  run again alone. In the last `.ci/run` they passed in 176 s, 207 s and 39 s.
+  run again alone. In the last `.ci/run` they passed in 190 s, 226 s and 50 s.
 - Laid out alone, the data buffer routes clean but misses hold (BC -110 ps, WC -2.85 ps at its
   own read-data ports), because hold repair stopped at its limit of 9,428 buffers. The unit run was
   made before the hold margin was set, and of `make pnr-units` only `pnr-unit-cal_dbuf` was run.
@@ -375,9 +375,9 @@ Rumur (Debian package `rumur`), and the layout and gate-level targets need OpenR
 |---|---|
 | `lint` | Verilator `-Wall` and slang on the engine's shipped build at 65,536 and 4,096 entries and on the resolver's at its default and test sizes, and the check of both register headers |
 | `elab` | synthesis lint of both blocks at the same sizes: no latch, combinational loop, undriven or multiply driven net |
-| `test` | the reference model's own checks, unit testbenches of the ingress, the update engine and the two-port RAM wrappers, and every top-level test of `dv/tb/tests.txt`, in the simulator with assertions on and random initial state; tshark checks the output label stacks. Also the resolver's model checks, unit testbenches and top-level tests (`test-nhr`, `unit-nhr`, see below) |
+| `test` | the reference model's own checks, unit testbenches of the ingress, the update engine, the two-port RAM wrappers and the punt queue, and every top-level test of `dv/tb/tests.txt`, in the simulator with assertions on and random initial state; tshark checks the output label stacks. Also the resolver's model checks, unit testbenches and top-level tests (`test-nhr`, `unit-nhr`, see below) |
 | `coverage` | the top-level and unit tests of each block in Verilator, line and branch coverage of each block's RTL, each held to 90 % on its own |
-| `formal` | SymbiYosys proofs of the engine and the resolver at 16 entries, and the editor buffer bounds (see [dv/formal/README.rst](dv/formal/README.rst)) |
+| `formal` | SymbiYosys proofs of the engine and the resolver at 16 entries, the editor buffer bounds and the punt queue placement (see [dv/formal/README.rst](dv/formal/README.rst)) |
 | `mutants` | the 60 rows of `dv/mutants/mutants.tsv` (30 for each block) and the targeted rows of `dv/mutants/targeted.tsv`, deliberate test bugs each planted in a copy and run against its test |
 | `model` | the two Murphi models of the transaction protocol and the model of the resolver's drain rule |
 | `throughput`, `latency`, `update-rate`, `commit-latency` | the target measurements, reported in `build/reports/` |
