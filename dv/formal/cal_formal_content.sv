@@ -42,26 +42,16 @@ module cal_formal_content
   cal_cmd_if commands ();
 
   // RESET
-  // The run starts in reset, and reset may come again in any later cycle. Registers without a
-  // reset start from any value and keep theirs through a later reset.
-  logic first_cycle = 1'b1;
-  logic started = 1'b0;
+  // Registers without a reset start from any value and keep theirs through a later reset.
+  logic first_cycle;
   logic checking;
 
-  always_ff @(posedge clk) begin
-    first_cycle <= 1'b0;
-    if (rst) begin
-      started <= 1'b1;
-    end
-  end
-
-  always_comb begin
-    if (first_cycle) begin
-      assume (rst);
-    end
-  end
-
-  assign checking = started && !rst;
+  cal_formal_reset u_reset (
+      .clk        (clk),
+      .rst        (rst),
+      .first_cycle(first_cycle),
+      .checking   (checking)
+  );
 
   logic proving;  // invariants checked
 

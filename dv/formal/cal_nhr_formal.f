@@ -18,4 +18,5 @@ rtl/nhr/lookup/cal_nhr_replica.sv
 rtl/nhr/lookup/cal_nhr_pipe.sv
 -f rtl/nhr/prot/prot.f
 dv/checkers/cal_update_states_pkg.sv
+dv/formal/cal_formal_reset.sv
 dv/formal/cal_nhr_formal_top.sv

@@ -72,25 +72,15 @@ module cal_nhr_formal_top
   localparam bit SWEEP_LOCKSTEP = (BUCKETS <= CTRL_WORDS) && (PATHS <= CTRL_WORDS);
 
   // RESET
-  // The run starts in reset, and reset may come again in any later cycle.
-  logic first_cycle = 1'b1;
-  logic started = 1'b0;
+  logic first_cycle;
   logic checking;
 
-  always_ff @(posedge clk) begin
-    first_cycle <= 1'b0;
-    if (rst) begin
-      started <= 1'b1;
-    end
-  end
-
-  always_comb begin
-    if (first_cycle) begin
-      assume (rst);
-    end
-  end
-
-  assign checking = started && !rst;
+  cal_formal_reset u_reset (
+      .clk        (clk),
+      .rst        (rst),
+      .first_cycle(first_cycle),
+      .checking   (checking)
+  );
 
   logic proving;  // invariants checked
 

@@ -14,4 +14,5 @@ rtl/update/cal_update_rmw.sv
 rtl/update/cal_txn_core.sv
 rtl/update/cal_update_engine.sv
 dv/checkers/cal_update_states_pkg.sv
+dv/formal/cal_formal_reset.sv
 dv/formal/cal_formal_content.sv

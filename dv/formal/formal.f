@@ -10,4 +10,5 @@ rtl/if/cal_cmd_if.sv
 -f dv/models/models.f
 dv/checkers/cal_update_states_pkg.sv
 dv/formal/cal_formal_writer.sv
+dv/formal/cal_formal_reset.sv
 dv/formal/cal_formal_top.sv
